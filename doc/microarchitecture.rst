@@ -1,0 +1,293 @@
+Microarchitecture
+=================
+
+The engine is split into units that meet at the interfaces below. Types,
+widths and field layouts are those of ``rtl/pkg/slp_pkg.sv``. Every
+valid/ready pair transfers on a cycle where both are high, and a valid must
+stay high with a stable payload until it is taken. Every unit except the
+bus side of ``slp_job`` runs on the engine reset, which the pin reset and the
+soft reset both assert.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Variant
+     - Contents
+   * - ``slp_job``
+     - both
+     - registers, descriptor ring, job sequencing, table load, AXI4 master
+       with its read and write streams, completion ring, interrupt, soft reset
+   * - ``slp_err``
+     - both
+     - first error of the running job, abort, watchdog
+   * - ``slp_ctx``
+     - both
+     - two context banks, swap, init load, snapshot
+   * - ``slp_bits_dec`` / ``slp_bits_enc``
+     - dec / enc
+     - emulation-prevention removal and bit window / bit packer and
+       emulation-prevention insertion
+   * - ``slp_arith_dec`` / ``slp_arith_enc``
+     - dec / enc
+     - arithmetic engine, extended table rows, bin counters
+   * - ``slp_port_dec`` / ``slp_port_enc``
+     - dec / enc
+     - syntax port front end, residual queue, bin request mux
+   * - ``slp_avc_dec`` / ``slp_avc_enc``
+     - dec / enc
+     - H.264 residual walk
+   * - ``slp_hevc_dec`` / ``slp_hevc_enc``
+     - dec / enc
+     - H.265 residual walk
+   * - ``slp_nbr``
+     - both
+     - H.264 neighbor line buffer on the single-port macro
+
+Job sequencing
+--------------
+
+``slp_job`` raises ``head_valid_o`` with ``head_tag_o`` when the head job of
+the ring is ready to run: its descriptor passed its checks, its context bank
+is complete in the idle bank, the tables are valid and ``eng_idle_i`` is high.
+A job that fails before it runs (descriptor check, read error on its
+descriptor, init states or first input data, invalid tables or snapshot)
+never raises ``head_valid_o``. It completes with its error as soon as it is
+the head, and the slice or record data already requested for it is dropped
+with ``slice_drop_o`` or ``rin_drop_o``.
+
+The port holds a begin request until ``head_valid_o`` is high and then
+compares tags. On a match it pulses ``begin_o``. ``slp_job`` answers with a
+one-cycle ``job_start_o`` in the next cycle, and holds ``job_cfg_o`` and
+``job_active_o`` until the job ends. On ``job_start_o`` the context banks
+swap, the bit window starts on the job's slice packet, the engine
+initializes, and every walk and the neighbor buffer clear their job state.
+On a mismatch the port answers the begin with ``RspAborted`` and every
+following request likewise until the next begin, and the head job is left
+alone.
+
+The port pulses ``job_end_o`` once when the running job is finished:
+
+* decoder, after a terminate bin of kind ``TermEndOfSlice`` or
+  ``TermMustEnd`` decodes 1 and the trailing check of ``slp_bits_dec``
+  reports ``trail_done_o``;
+* encoder, after the terminate bin of value 1 with kind end-of-slice or
+  must-end, when ``slp_bits_enc`` reports ``done_o`` (flush, stop bit,
+  alignment and the last byte beat sent);
+* either, one cycle after ``abort_i`` rises while the job is active, once
+  ``eng_idle_i`` is high.
+
+``slp_err`` raises ``abort_o`` on the first error of the running job and
+holds it until the next ``job_start_i``. Every unit stops its work for the
+job on ``abort_i``, discards its queued work, and raises ``idle_o`` when
+nothing of the job is left in it. The bit window drops the rest of the
+job's slice packet, so ``idle_o`` of ``slp_bits_dec`` may take as long as
+the rest of the packet takes to arrive. ``slp_job`` cancels the job's read
+commands on abort so that the rest arrives quickly.
+
+After ``job_end_i``, ``slp_job`` waits for the B response of every data
+write of the job, writes the completion record, advances the completion head
+and raises the interrupt. The next job may start before that completion is
+written.
+
+Memory streams
+--------------
+
+Every memory stream is a sequence of packets, one per job, each ending in a
+beat with ``last`` set. A ``slp_rd_beat_t`` beat carries ``count`` bytes
+starting at byte lane ``lo``, in stream order (byte lane ``i`` is
+``data[8*i+7:8*i]``). Only a final beat may carry zero bytes. ``err`` marks a
+beat of a burst that returned an error response. The job that owns the
+packet has been charged with the error, and the consumer treats the data as
+undefined.
+
+A consumer takes a packet only between ``job_start_i`` and the job's end. A
+``drop`` pulse tells the consumer to discard the next packet that it has not
+started, and ``abort_i`` makes it discard the rest of the current one. The
+stream delivers packets in job order, so a drop never touches the data of
+another job.
+
+Decoder bit window
+------------------
+
+``slp_bits_dec`` presents the next ``win_count_o`` bits of the job's slice
+data, after emulation-prevention removal, in ``win_bits_o`` with the next bit
+in bit 63. ``win_final_o`` is high when no more bits of the job will arrive,
+so ``win_count_o`` bits are all that is left. In each cycle the engine
+consumes ``win_take_i`` bits (0 to ``TakeMax``), which must not exceed
+``win_count_o``, and the window shifts at the clock edge. ``win_bitpos_o`` is
+the number of bits consumed since the start of the slice data, modulo 8. The
+window refills by at least 14 bits per cycle whenever the packet has data.
+
+``trail_check_i`` is pulsed by the port after an end-of-slice terminate bin
+of 1. The window then checks that the bits up to the next byte boundary are
+0 and that every remaining byte of the packet is 0x00 (cabac_zero_words
+after emulation-prevention removal), pulses ``trail_done_o``, and reports
+``ErrTrailing`` before ``trail_done_o`` if the check fails. The last bit that
+the engine read into its offset register is the rbsp_stop_one_bit, so the
+window position after that terminate bin is the first alignment bit.
+
+``byte_pos_o`` is the number of slice bytes (before removal, counting the
+emulation-prevention bytes) that contain consumed bits. ``stream_bytes_o`` is
+the number of slice bytes consumed from the packet. An engine read past the
+end of the data (``win_take_i`` would exceed ``win_count_o`` with
+``win_final_o`` high) is reported by the engine as ``ErrSliceUnderrun``.
+
+Decoder bin requests
+--------------------
+
+The port drives one ``slp_bin_req_t`` per cycle into ``slp_arith_dec``. It
+either forwards its own requests (syntax bins) or the request of the walk
+that owns the current residual block. The engine answers every accepted
+request with exactly one ``slp_bin_res_t``, in order. The result of a request
+accepted in cycle *t* is valid at the earliest in cycle *t* + 2 (context
+stage in *t* + 1 reads the states, decode stage in *t* + 1 or later decides,
+result registered). A walk therefore issues each request without knowing the
+result of the request before it. It expresses the dependency with the fields
+below instead of waiting.
+
+``kind``
+  ``BinRegular`` (one or two regular bins), ``BinBypass`` (``count`` bypass
+  bins, 1 to 4), ``BinTerminate`` (one terminate bin of kind ``term``) or
+  ``BinRaw`` (``raw_count`` raw bits, 0 to 16, optionally after skipping to
+  a byte boundary with ``raw_align``, optionally followed by a 9-bit engine
+  re-initialization with ``raw_reinit``; used for I_PCM samples).
+
+``cond``
+  ``CondAlways``, or ``CondOnes``: the request is executed only if the
+  previous request in stream order was executed, every bin it committed was
+  1, and, for a bypass group, it committed all ``count`` bins. Otherwise it
+  is dropped: its result has ``dropped`` set and ``count`` 0, and nothing of
+  the engine changes. A walk uses this to continue a unary prefix before it
+  knows that the prefix went on.
+
+``sel`` and ``ctx_a``
+  The first regular bin uses ``ctx_a[0]`` if ``sel`` is ``SelNone``.
+  Otherwise it uses ``ctx_a[s]``, where the summary ``s`` of the previous
+  executed group is its last committed bin (``SelLast``) or the OR of its
+  committed bins (``SelAny``).
+
+``next`` and ``ctx_b``
+  After the first bin decodes to value ``v``, ``next[s][v]`` says what
+  follows: ``NextNone`` ends the group after one bin, ``NextIndex`` decodes a
+  second bin on ``ctx_b[v]``, and ``NextSame`` decodes a second bin on the
+  first bin's own context, whose state has just been updated. The engine
+  reads at most four states per request: ``ctx_a[0]``, ``ctx_a[1]``,
+  ``ctx_b[0]`` and ``ctx_b[1]``.
+
+``commit``
+  For a bypass group, ``commit[p]`` gives how many of the ``count`` bins are
+  committed when the decoded bins form pattern ``p`` (bit ``j`` of ``p`` is
+  bin ``j``, bin 0 first; bins beyond ``count`` read as 0). The walk fills it
+  from its registered state, so the engine needs no decision of its own. A
+  commit of 0 is not allowed.
+
+``slp_bin_res_t``
+  ``count`` bins were committed, bin ``j`` in ``value[j]``; for
+  ``BinRaw`` the raw bits are in ``value``, first bit in the most significant
+  of the ``raw_count`` bits; for ``BinTerminate`` ``value[0]`` is the bin.
+  Only committed bins change the range, offset, window position and context
+  states.
+
+The architecture plan let a second bin name "the next context above the
+first, up to a limit". That case is expressed here as ``NextIndex`` with the
+index computed by the walk, and the next modes are chosen per summary, so
+that the engine needs four state reads and no adder in front of its context
+read.
+
+The engine checks after every renormalization that the range lies in 256 to
+510 and the offset is below the range, and reports ``ErrArithRange``
+otherwise (also for an initial offset of 510 or 511). It reports
+``ErrSliceUnderrun`` when a bin needs bits beyond the end of the data.
+
+Encoder bin requests
+--------------------
+
+``slp_enc_bin_t`` carries values: ``BinRegular`` with ``count`` 1 or 2 on
+``ctx[0]`` and ``ctx[1]`` (which may be equal, so that the second bin uses
+the state updated by the first), ``BinBypass`` with ``count`` 1 to 4,
+``BinTerminate`` with ``value[0]`` and kind ``term``, and ``BinRaw`` with
+``count`` 1 to 16 raw bits (first bit in ``value[count-1]``). A terminate bin
+of 1 of any kind flushes the engine (the standards' EncodeFlush, whose last
+bit is the stop bit). For ``TermPcm`` the raw requests that follow are
+aligned with ``raw_align`` and the last one re-initializes the engine with
+``raw_reinit``. Bins go to ``slp_bits_enc`` as ``slp_pack_t`` words of up to
+64 bits, first bit in ``data[63]``; ``align`` pads with zero bits to the next
+byte boundary after the word, and ``last`` marks the job's final word.
+
+Context store
+-------------
+
+``rd_i[k]`` reads the active bank combinationally (``rd_state_o[k]`` in the
+same cycle). ``wr_i[0]`` and ``wr_i[1]`` write it at the clock edge, and
+``wr_i[1]`` wins if both name one context. ``swap_i`` (``job_start``) makes
+the idle bank active. The idle bank is filled by ``init_start_i`` followed by
+32 beats of 16 states (8 states are written per cycle) or by ``snapshot_i``,
+which copies the whole active bank, including writes of that cycle, in one
+cycle. ``idle_state_o`` says what the idle bank holds. ``idle_reserve_i``
+(held by ``slp_job`` while the next job's descriptor names a table init)
+makes a snapshot request a no-op. ``invalidate_i`` (abort) marks a snapshot
+taken by the aborted job as invalid.
+
+Table load
+----------
+
+``tbl_load_i`` starts a load. ``slp_job`` then delivers the first 24 beats of
+the header (the LPS range table and the two transition tables) as one
+packet. The engine stores them and builds the extended rows before it raises
+``tables_valid_o``. ``tbl_busy_o`` is high from ``tbl_load_i`` until the rows
+are built. An error beat leaves ``tables_valid_o`` low.
+
+Residual blocks and records
+---------------------------
+
+The port sends each residual request to the walk of the job's standard
+through a queue. The walk pulses ``done_valid_o`` with the coded_block_flag
+and the count of listed sub-blocks when the block's last bin is committed
+(decoder) or issued (encoder), and the port answers the request. A walk can
+take the next request on the cycle after its last request of a block.
+
+The decoder walk writes a block as ``slp_rec_beat_t`` beats: the listed
+sub-blocks, two beats each, then the header beat with ``hdr`` set. The
+record writer in ``slp_job`` reserves the header slot at the block's first
+beat, writes the sub-blocks behind it in bursts that end before the next
+reserved slot, and writes the header as a one-beat burst.
+
+The encoder walk reads the job's record packet: one header beat, then two
+beats per listed sub-block.
+
+H.264 units
+-----------
+
+The port forwards unit requests to ``slp_avc_*`` in order with the other
+requests. The walk reads and writes the line buffer through
+``slp_nbr_req_t``: a read of column ``col`` answers on ``rsp_valid_o`` with
+the eleven flags of the macroblock above, and a write stores the flags of the
+current macroblock. ``slp_nbr`` holds the pair of columns 2k and 2k+1 in one
+word of the single-port macro. It reads a word once, keeps it in a register,
+and writes it once when column 2k+1 is written or when a request names
+another word or the job ends. A read of a word with a pending write is
+served from the register.
+
+Errors and statistics
+---------------------
+
+Each unit reports ``slp_err_ev_t`` events for its own checks. ``slp_err``
+keeps the first error of the running job with ``byte_pos_i`` and the block
+count, and ``slp_job`` writes them into the completion record. The bin
+counters of the engine, the block counter of the port and the byte counter
+of the window clear at ``job_start_i`` and are read by ``slp_job`` when the
+job ends.
+
+Soft reset
+----------
+
+While ``drain_o`` is high the port accepts every request and answers it with
+``RspAborted``, including requests already accepted, and raises ``idle_o``
+when no response is owed. ``slp_job`` stops issuing bursts, completes the W
+data of issued bursts, takes every R and B, and asserts ``eng_rst_req_o``
+once the bus and the port are idle. That reset reaches every unit and the
+registers through the reset synchronizer.

@@ -1,0 +1,1 @@
+rtl/common/model/fakeram7_256x32.sv

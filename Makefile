@@ -1,0 +1,58 @@
+BUILD ?= build
+VARIANTS := dec enc
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+RTL_F_dec := rtl/slp_cabac_dec.f
+RTL_F_enc := rtl/slp_cabac_enc.f
+TOP_dec := slp_cabac_dec
+TOP_enc := slp_cabac_enc
+
+UNIT_TESTS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
+
+.PHONY: all ci lint elab test unit top synth coverage formal mutants model pnr clean
+
+all: lint elab test
+
+# the continuous-integration run
+ci: lint elab test mutants
+
+# lint: Verilator -Wall and slang on each shipped build
+lint: $(addprefix lint-,$(VARIANTS))
+
+lint-%:
+	verilator --lint-only -Wall lint/waivers.vlt -f $(RTL_F_$*) --top-module $(TOP_$*)
+	slang --lint-only -f $(RTL_F_$*) --top $(TOP_$*)
+
+# elab: synthesis reads each build and refuses latches, loops, undriven and multiply driven nets
+elab: $(addprefix elab-,$(VARIANTS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_CMD) --top $(TOP_$*) -f $(RTL_F_$*) > $(BUILD)/elab/$*.log 2>&1 || { cat $(BUILD)/elab/$*.log; exit 1; }
+	@echo "elab $*: clean"
+
+# test: unit tests, then top-level tests
+test: unit top
+
+unit: $(addprefix unit-,$(UNIT_TESTS))
+
+unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	cd $(BUILD)/unit/$* && $(SIM_RUN) -f $(CURDIR)/dv/unit/$*/files.f --top tb_$* -I $(CURDIR)/rtl/include > run.log 2>&1 \
+	  && grep -q PASS run.log || { tail -40 run.log; echo "FAIL unit $*"; exit 1; }
+	@echo "PASS unit $*"
+
+-include dv/tb.mk
+
+# synth: both builds at 333 MHz at the ASAP7 slow corner
+synth: $(addprefix synth-,$(VARIANTS))
+
+synth-%:
+	@mkdir -p $(BUILD)/synth/$*
+	$(SYNTH_CMD) $(TOP_$*) $(RTL_F_$*) syn/slp_cabac.sdc $(BUILD)/synth/$* > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -30 $(BUILD)/synth/$*/synth.log; exit 1; }
+	@cat $(BUILD)/synth/$*/wns.rpt
+
+clean:
+	rm -rf $(BUILD)

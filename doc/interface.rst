@@ -1,0 +1,789 @@
+Interface specification
+=======================
+
+Slipway-CABAC is built as two variants with identical ports. ``slp_cabac_dec``
+reads slice data bytes and writes coefficient records. ``slp_cabac_enc`` reads
+coefficient records and writes slice data bytes. A host CPU programs the
+engine through APB4 and writes job descriptors into a ring in memory. A
+macroblock or CU parser (decoder) or writer (encoder) drives the syntax port
+in slice order and hands each transform block to the engine as a residual
+request. All numbers are decimal unless written in hexadecimal, all memory
+structures are little-endian, and types and constants named here are those
+of the package ``slp_pkg``.
+
+Ports
+-----
+
+Every port is synchronous to ``clk_i`` (333 MHz in the reference flow).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 8 67
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk_i``
+     - in
+     - clock
+   * - ``rst_ni``
+     - in
+     - asynchronous active-low reset, released through a two-stage
+       synchronizer
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[11:0]``,
+       ``pwdata_i[31:0]``, ``pstrb_i[3:0]``, ``pprot_i[2:0]``
+     - in
+     - APB4 requester signals; ``pstrb_i`` and ``pprot_i`` are ignored and
+       every write is a full word
+   * - ``pready_o``, ``prdata_o[31:0]``, ``pslverr_o``
+     - out
+     - APB4 completer signals
+   * - ``axi_aw*``, ``axi_w*``, ``axi_b*``, ``axi_ar*``, ``axi_r*``
+     - 
+     - AXI4 manager, 128-bit data, 40-bit address, 4-bit ID; no lock, QoS,
+       region or user signals
+   * - ``irq_o``
+     - out
+     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+   * - ``syn_req_valid_i``, ``syn_req_ready_o``, ``syn_req_i``
+     - 
+     - syntax request channel, ``slp_syn_req_t``
+   * - ``syn_rsp_valid_o``, ``syn_rsp_ready_i``, ``syn_rsp_o``
+     - 
+     - syntax response channel, ``slp_syn_rsp_t``
+
+Reset
+-----
+
+The pin reset resets the whole engine, and the AXI4 interconnect must be
+reset with it because outstanding transactions are abandoned. While
+``rst_ni`` is low and for two clock cycles after it rises, ``pready_o``,
+``axi_arvalid_o``, ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_rready_o``,
+``axi_bready_o``, ``syn_req_ready_o``, ``syn_rsp_valid_o`` and ``irq_o`` are
+low. In the first cycle in which ``pready_o`` can be high, an APB access
+completes normally and a syntax request is accepted.
+
+A soft reset (``CTRL.SOFT_RESET``) resets the engine without the
+interconnect. The engine first drains the bus: it issues no new burst, sends
+the W data of every issued burst, and accepts every outstanding R and B.
+During the drain the syntax port keeps accepting requests and answers every
+accepted request, including one accepted before the soft reset, with
+``RspAborted``. When the bus and the syntax port are idle, the engine resets
+all of its logic except the ``BUS_HANG`` status bit. The ports behave as
+during a pin reset for the cycles of that internal reset (about four). If the
+drain does not finish within ``BUS_TIMEOUT`` cycles, ``STATUS.BUS_HANG`` and
+``IRQ_STATUS.BUS_HANG`` are set instead, the engine stays in the drain, and
+only the pin reset clears it.
+
+After either reset every ring pointer is zero, the tables are invalid and
+every register holds its reset value. After a soft reset
+``IRQ_STATUS.SOFT_RESET_DONE`` is set. Requests arriving on the syntax port
+after a reset are answered ``RspAborted`` until a begin request matches a
+job.
+
+Registers
+---------
+
+The register block occupies 4 KB. An access to an offset not listed here
+completes with ``pslverr_o`` high, reads zero and writes nothing. Reserved
+bits read zero and ignore writes. ``pready_o`` is high in the access phase of
+every transfer (no wait states) except during reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 12 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x534C0100 (dec), 0x534C0101 (enc)
+     - bit 0 is 1 in the encoder variant
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ENABLE, [1] SOFT_RESET (W1S), [2] ABORT (W1S), [3] TABLE_LOAD
+       (W1S), [4] CMPL_ERR_CLEAR (W1S); W1S bits read 0 except SOFT_RESET,
+       which reads 1 until the soft reset is complete
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] BUSY, [1] TABLES_VALID, [2] TABLE_LOADING, [3] SOFT_RESET, [4]
+       BUS_HANG, [5] CMPL_ERR, [6] RUNNING, [11:8] CMPL_ERR_SLOT
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] JOB_DONE, [1] JOB_ERROR, [2] CMPL_ERR, [3] BUS_HANG, [4]
+       TABLE_DONE, [5] TABLE_ERROR, [6] SOFT_RESET_DONE
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one enable per ``IRQ_STATUS`` bit
+   * - 0x014
+     - ``DESC_BASE_LO``
+     - RW
+     - 0
+     - descriptor ring address [31:6]; bits [5:0] read 0
+   * - 0x018
+     - ``DESC_BASE_HI``
+     - RW
+     - 0
+     - [7:0] address [39:32]
+   * - 0x01C
+     - ``DESC_TAIL``
+     - RW
+     - 0
+     - [4:0] host write pointer, index [3:0] and wrap bit [4]
+   * - 0x020
+     - ``DESC_HEAD``
+     - RO
+     - 0
+     - [4:0] engine read pointer
+   * - 0x024
+     - ``CMPL_BASE_LO``
+     - RW
+     - 0
+     - completion ring address [31:5]; bits [4:0] read 0
+   * - 0x028
+     - ``CMPL_BASE_HI``
+     - RW
+     - 0
+     - [7:0] address [39:32]
+   * - 0x02C
+     - ``CMPL_HEAD``
+     - RO
+     - 0
+     - [4:0] engine write pointer
+   * - 0x030
+     - ``CMPL_TAIL``
+     - RW
+     - 0
+     - [4:0] host read pointer
+   * - 0x034
+     - ``TABLE_BASE_LO``
+     - RW
+     - 0
+     - table image address [31:4]; bits [3:0] read 0
+   * - 0x038
+     - ``TABLE_BASE_HI``
+     - RW
+     - 0
+     - [7:0] address [39:32]
+   * - 0x03C
+     - ``WDOG_BASE``
+     - RW
+     - 20000
+     - watchdog budget, cycles per job
+   * - 0x040
+     - ``WDOG_PER_BYTE``
+     - RW
+     - 64
+     - watchdog budget, cycles per slice byte (decoder) or per byte of
+       capacity (encoder)
+   * - 0x044
+     - ``WDOG_PER_BLOCK``
+     - RW
+     - 1024
+     - watchdog budget, cycles per residual block
+   * - 0x048
+     - ``BUS_TIMEOUT``
+     - RW
+     - 65536
+     - cycles an AXI transaction may stay outstanding; 0 disables the check
+   * - 0x04C
+     - ``JOB_COUNT``
+     - RO
+     - 0
+     - completed jobs since reset, wrapping
+
+``STATUS.BUSY`` is high while a descriptor is being read, a job is prepared,
+runs or completes, or a table load runs. ``STATUS.RUNNING`` is high from a
+job's start to its end on the syntax port.
+
+Descriptor ring
+---------------
+
+The ring holds 16 descriptors of 64 bytes at ``DESC_BASE``. The host writes a
+descriptor at index ``DESC_TAIL[3:0]`` and then advances ``DESC_TAIL``. The
+ring holds ``(DESC_TAIL - DESC_HEAD) mod 32`` descriptors that the engine has
+not read. A write that would make that number larger than 16 is ignored. The
+engine reads descriptors only while ``CTRL.ENABLE`` is set, one job ahead of
+the running job, and advances ``DESC_HEAD`` after reading one, so the host may
+then reuse that slot. The ring slot of a job (its index) is also the slot
+that its bus transactions are charged to.
+
+.. list-table:: Descriptor (``slp_desc_t``)
+   :header-rows: 1
+   :widths: 12 15 73
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [1:0]
+     - standard: 0 H.264, 1 H.265
+   * - 0
+     - [3:2]
+     - init type: H.264 0 for I slices and 1 to 3 for cabac_init_idc 0 to
+       2; H.265 0 to 2 (initType)
+   * - 0
+     - [9:4]
+     - slice QP used for context initialization, 0 to 51 (the host clips
+       SliceQP)
+   * - 0
+     - [10]
+     - field picture (H.264 only)
+   * - 0
+     - [11]
+     - sign data hiding enabled (H.265 only)
+   * - 0
+     - [12]
+     - initialize contexts from the snapshot left by the previous job
+   * - 0
+     - [14:13]
+     - number of 0x00 bytes that precede the slice data in the NAL unit (0
+       to 2), for emulation prevention
+   * - 0
+     - [31:16]
+     - job tag
+   * - 1, 2
+     - 
+     - slice buffer address [31:0], [39:32] in word 2 bits [7:0]; any byte
+       alignment
+   * - 3
+     - 
+     - decoder: slice data length in bytes as stored (including
+       emulation-prevention bytes); encoder: output capacity in bytes
+   * - 4, 5
+     - 
+     - record buffer address, 16-byte aligned
+   * - 6
+     - 
+     - decoder: record buffer capacity in bytes; encoder: length of the
+       input record stream in bytes; a multiple of 16
+   * - 7 to 15
+     - 
+     - reserved, must be zero
+
+A descriptor fails its checks, and its job completes with ``ErrDesc``
+without running, when the standard is above 1, the init type is above 3
+(H.264) or 2 (H.265), the QP is above 51, the zero count is above 2, the
+record address is not 16-byte aligned, the record length is not a multiple of
+16, the field flag is set for H.265 or the sign hiding flag for H.264, the
+decoder slice length is 0, or a reserved bit is set.
+
+Table image
+-----------
+
+The engine holds no table values. Firmware builds a table image at
+``TABLE_BASE`` and loads its header with ``CTRL.TABLE_LOAD``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bytes
+     - Contents
+   * - 0 to 255
+     - rangeTabLPS: byte ``4 * pStateIdx + qRangeIdx``
+   * - 256 to 319
+     - transIdxMPS: byte ``256 + pStateIdx``
+   * - 320 to 383
+     - transIdxLPS: byte ``320 + pStateIdx``
+   * - 384 to 1023
+     - reserved, not read
+   * - 1024 onward
+     - 512 blocks of 512 bytes of initial context states, block
+       ``{standard[0], init_type[1:0], slice_qp[5:0]}``; byte ``c`` of a
+       block is the state of context ``c`` as ``{valMPS, pStateIdx}``
+
+A table load reads bytes 0 to 383 and builds the engine's extended rows. It
+is accepted only while ``STATUS.BUSY`` is 0. Otherwise it is rejected and
+``IRQ_STATUS.TABLE_ERROR`` is set. On success ``STATUS.TABLES_VALID`` and
+``IRQ_STATUS.TABLE_DONE`` are set. A read error leaves the tables invalid and
+sets ``TABLE_ERROR``. The initial-state block of each job is read when the job
+is prepared, so the blocks may change between jobs.
+
+H.264 blocks are indexed by the standard's ctxIdx (0 to 398). H.265 blocks
+use the packed map below. Unused bytes are ignored.
+
+.. list-table:: H.265 context map
+   :header-rows: 1
+   :widths: 45 15 15
+
+   * - Syntax element
+     - First index
+     - Count
+   * - sao_merge_left_flag and sao_merge_up_flag
+     - 0
+     - 1
+   * - sao_type_idx_luma and sao_type_idx_chroma
+     - 1
+     - 1
+   * - split_cu_flag
+     - 2
+     - 3
+   * - cu_transquant_bypass_flag
+     - 5
+     - 1
+   * - cu_skip_flag
+     - 6
+     - 3
+   * - pred_mode_flag
+     - 9
+     - 1
+   * - part_mode
+     - 10
+     - 4
+   * - prev_intra_luma_pred_flag
+     - 14
+     - 1
+   * - intra_chroma_pred_mode
+     - 15
+     - 1
+   * - rqt_root_cbf
+     - 16
+     - 1
+   * - merge_flag
+     - 17
+     - 1
+   * - merge_idx
+     - 18
+     - 1
+   * - inter_pred_idc
+     - 19
+     - 5
+   * - ref_idx_l0 and ref_idx_l1
+     - 24
+     - 2
+   * - mvp_l0_flag and mvp_l1_flag
+     - 26
+     - 1
+   * - split_transform_flag
+     - 27
+     - 3
+   * - cbf_luma
+     - 30
+     - 2
+   * - cbf_cb and cbf_cr
+     - 32
+     - 5
+   * - abs_mvd_greater0_flag
+     - 37
+     - 1
+   * - abs_mvd_greater1_flag
+     - 38
+     - 1
+   * - cu_qp_delta_abs
+     - 39
+     - 2
+   * - transform_skip_flag (luma, chroma)
+     - 41
+     - 2
+   * - last_sig_coeff_x_prefix
+     - 43
+     - 18
+   * - last_sig_coeff_y_prefix
+     - 61
+     - 18
+   * - coded_sub_block_flag
+     - 79
+     - 4
+   * - sig_coeff_flag
+     - 83
+     - 42
+   * - coeff_abs_level_greater1_flag
+     - 125
+     - 24
+   * - coeff_abs_level_greater2_flag
+     - 149
+     - 6
+
+Within each element the contexts follow the standard's ctxInc order for
+initType 0, so index ``first + ctxInc`` holds context ``ctxInc``.
+
+Syntax port
+-----------
+
+A request (``slp_syn_req_t``) is accepted when ``syn_req_valid_i`` and
+``syn_req_ready_o`` are high. Every accepted request receives exactly one
+response (``slp_syn_rsp_t``), in request order. The response echoes ``op`` and
+gives ``status``: ``RspOk``, ``RspAborted`` (the request was not carried out)
+or ``RspEnded`` (a terminate bin of 1 ended the job). The fields of a request
+that its operation does not use are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - op
+     - Fields and decoder behavior
+     - Encoder behavior and response
+   * - ``SynBegin``
+     - ``tag``. Held until the head job of the ring is ready. If the tag
+       matches, the job starts and the response is ``RspOk``. Otherwise the
+       response is ``RspAborted``, the head job is not touched, and every
+       request up to the next begin is answered ``RspAborted``.
+     - same
+   * - ``SynRegular``
+     - ``ctx``. One regular bin on context ``ctx``; ``value[0]`` returns it.
+     - ``value[0]`` is the bin to code
+   * - ``SynBypass``
+     - ``count`` 1 to 16. Bypass bins; bin ``j`` in ``value[j]``.
+     - ``value`` holds the bins
+   * - ``SynTerminate``
+     - ``term``. A terminate bin, returned in ``value[0]``. Kind
+       ``TermEndOfSlice`` (end_of_slice_flag, end_of_slice_segment_flag,
+       end_of_sub_stream_one_bit) and ``TermPcm`` (I_PCM mb_type, pcm_flag)
+       accept either value. ``TermMustEnd`` requires 1, and a 0 is
+       ``ErrTermValue``. A 1 of ``TermEndOfSlice`` or ``TermMustEnd`` ends
+       the job: the trailing data is checked and the response is
+       ``RspEnded``.
+     - ``value[0]`` is the bin; a 1 flushes the engine, and for the two end
+       kinds ends the job once the last byte is sent
+   * - ``SynUnit``
+     - ``unit`` (``slp_unit_t``): macroblock column, left and above
+       availability, intra, I_PCM, skip, cbp, Intra16x16. Sent before the
+       residual requests of each H.264 macroblock, including skipped and
+       I_PCM ones; ignored in H.265 jobs.
+     - same
+   * - ``SynResidual``
+     - ``resid`` (``slp_resid_t``). One transform block. The response comes
+       when the block is decoded, with ``cbf`` and ``sb_count``.
+     - the block is coded from the next record of the input stream; the
+       response gives its ``cbf`` and ``sb_count``
+   * - ``SynRaw``
+     - ``count`` 0 to 16, ``align``, ``reinit``. After a ``TermPcm`` bin of
+       1: skip to the byte boundary first if ``align``, read ``count`` raw
+       bits (returned in ``value``, first bit most significant), then
+       re-initialize the arithmetic decoder if ``reinit``.
+     - ``value`` holds the bits; the engine pads to the byte boundary and
+       re-initializes the same way
+   * - ``SynSnapshot``
+     - Copies the context states, after every earlier bin, for the next job
+       (see Context snapshot).
+     - same
+   * - ``SynAbort``
+     - ``abort_code``. Ends the job with ``ErrParserAbort``.
+     - same
+
+Without a running job, every request other than a begin is answered
+``RspAborted``. After an error the rest of the job's requests are answered
+``RspAborted`` until the next begin. Residual requests queue inside the
+engine, so the parser may send the next one before the previous response
+arrives. A syntax bin request is carried out only after every earlier
+residual block, because bins are coded in slice order.
+
+H.264 residual requests use ``cat`` 0 to 4, ``blk_idx`` (luma4x4BlkIdx for
+categories 1 and 2, the 4x4 chroma block index 0 to 3 for category 4),
+``c_idx`` (1 Cb, 2 Cr for categories 3 and 4) and ``blk_tag``. H.265 residual
+requests use ``log2_size`` 2 to 5, ``c_idx`` 0 to 2, ``scan_idx`` (0
+diagonal, 1 horizontal, 2 vertical), ``tq_bypass`` and ``blk_tag``. A
+residual request with a field outside these ranges is ``ErrRequest``. H.264
+coded_block_flag is part of the residual block, and its context comes from
+the unit requests of the current, left and above macroblocks. H.265 cbf flags
+belong to the transform tree, so the parser codes them as regular bins and
+sends residual requests only for coded blocks.
+
+Jobs
+----
+
+A job is one slice segment, or one substream where tiles or wavefront rows
+split a slice. Jobs complete in submission order.
+
+1. The engine reads the descriptor and checks it.
+2. It prepares the job: it reads the job's initial-state block into the idle
+   context bank (unless the job uses the snapshot) and starts reading its
+   input (slice bytes or records).
+3. The job is ready when its bank is complete, the tables are valid and the
+   previous job has ended. A begin request with the job's tag then starts it.
+4. The job ends at a terminate bin of 1 of an end kind after the trailing
+   check (decoder) or the last output byte (encoder), or at its first error.
+5. After every data write of the job has its B response, the engine writes
+   the completion record, advances ``CMPL_HEAD``, sets ``IRQ_STATUS.JOB_DONE``
+   and, for an error, ``JOB_ERROR``.
+
+A job that fails before it runs (descriptor check, read error on its
+descriptor, initial states or input, invalid tables, missing snapshot)
+completes with its error and the flag ``NotRun`` when it reaches the head,
+without a begin request. A parser that then sends a begin for it receives
+``RspAborted``.
+
+The decoder writes its output at the record buffer address. After the last
+terminate bin the bytes after the stop bit up to the byte boundary must be 0,
+and every later byte up to the slice length must be 0x00 (cabac_zero_words),
+otherwise the job ends with ``ErrTrailing``.
+
+Completion record
+-----------------
+
+Completion records of 32 bytes go to ``CMPL_BASE + 32 * CMPL_HEAD[3:0]``.
+
+.. list-table:: Completion record (``slp_cmpl_t``)
+   :header-rows: 1
+   :widths: 10 15 75
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [15:0]
+     - job tag
+   * - 0
+     - [23:16]
+     - error code (``slp_err_e``), 0 for success
+   * - 0
+     - [31:24]
+     - flags: [24] error, [25] overflow (encoder), [26] not run
+   * - 1
+     - 
+     - byte position of the first error: slice bytes consumed by the
+       decoder, bytes produced by the encoder
+   * - 2
+     - 
+     - decoder: slice bytes consumed; encoder: bytes produced, or the bytes
+       needed when the overflow flag is set
+   * - 3
+     - 
+     - record bytes written (decoder) or read (encoder)
+   * - 4
+     - 
+     - regular bins
+   * - 5
+     - 
+     - bypass bins
+   * - 6
+     - [15:0] / [31:16]
+     - terminate bins / residual blocks (the index of the block in which the
+       first error occurred is blocks - 1)
+   * - 7
+     - 
+     - cycles from the job's start to its end
+
+The ring holds 16 records. When ``CMPL_HEAD - CMPL_TAIL`` is 16 the finished
+job waits and no new job starts until the host advances ``CMPL_TAIL``. An
+error response to a completion write leaves ``CMPL_HEAD`` where it is, sets
+``STATUS.CMPL_ERR`` with the slot in ``STATUS.CMPL_ERR_SLOT``, sets
+``IRQ_STATUS.CMPL_ERR`` and holds further jobs until ``CTRL.CMPL_ERR_CLEAR``
+is written, after which the record is written again.
+
+Coefficient records
+-------------------
+
+Record streams are made of 16-byte beats. A block is a header beat
+(``slp_rec_hdr_t``) followed, at the next addresses, by two beats for each
+listed sub-block: sixteen signed 16-bit coefficients of one 4x4 sub-block in
+raster order, coefficient ``n`` in bytes ``2n`` and ``2n+1`` of the pair.
+
+.. list-table:: Header beat (``slp_rec_hdr_t``)
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bits
+     - Field
+   * - [3:0]
+     - 0xB
+   * - [4]
+     - standard
+   * - [5]
+     - coded_block_flag
+   * - [6]
+     - cu_transquant_bypass_flag (H.265)
+   * - [10:8]
+     - H.264 category, or H.265 log2 size
+   * - [14:11]
+     - H.264 block index
+   * - [16:15]
+     - c_idx
+   * - [18:17]
+     - H.265 scan index
+   * - [30:24]
+     - number of listed sub-blocks (0 to 64)
+   * - [47:32]
+     - block tag of the residual request
+   * - [127:64]
+     - bitmap of listed sub-blocks, bit ``ys * (size / 4) + xs``
+   * - others
+     - reserved, zero
+
+An H.264 block lists one sub-block when any coefficient is nonzero, with the
+coefficient of scan position ``k`` at its raster position in the 4x4 block
+(frame zigzag or field scan). AC categories (1 and 4) leave position 0 zero.
+Chroma DC (category 3) puts coefficient ``k`` in slot ``k`` (0 to 3). An
+H.265 block lists every sub-block that holds a nonzero coefficient, in
+decoding order, which runs from the sub-block of the last position back to
+sub-block 0. A block with ``cbf`` 0 is a header alone.
+
+The decoder writes the header into the slot before the block's sub-blocks
+after the block ends. Its record stream must fit the capacity, otherwise the
+job ends with ``ErrRecordOverflow``. The encoder reads exactly the
+descriptor's record length. A residual request with no record left is
+``ErrRecordUnderrun``, a header whose fields disagree with the residual
+request or with the standard is ``ErrRecordField``, a listed sub-block
+without a nonzero coefficient is ``ErrRecordEmpty``, and a block in which sign
+hiding applies whose hidden sign disagrees with the parity of its levels is
+``ErrSignParity``.
+
+Encoder output
+--------------
+
+The encoder writes the slice data, with emulation-prevention bytes
+inserted, from the slice buffer address. When the next byte would exceed the
+capacity, it stops writing and codes to the end of the slice without
+output. The job then completes with ``ErrStreamOverflow``, the overflow flag,
+and the exact number of bytes needed in word 2. A slice that ends exactly at
+the capacity completes normally.
+
+Context snapshot
+----------------
+
+The engine has two context banks. While a job runs on the active bank, the
+idle bank receives the next job's initial states, or a snapshot of the active
+bank. A snapshot serves only the job that immediately follows the job that
+took it, and only if that job's descriptor selects the snapshot. If the next
+job's descriptor, already read, selects the table image, a snapshot request is
+answered ``RspOk`` and has no effect. If the next descriptor has not been read
+yet, the snapshot is taken, and a later table-image job overwrites it. A job
+that ends with an error leaves no valid snapshot, and the last of several
+snapshot requests in one job is the one that counts. A snapshot job whose
+previous job left no valid snapshot completes with ``ErrSnapshotInvalid``.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - Code
+     - Name
+     - Condition
+   * - 0x01
+     - ``ErrArithRange``
+     - after a renormalization the range is outside 256 to 510 or the offset
+       is not below the range; also an initial offset of 510 or 511
+   * - 0x02
+     - ``ErrEgkPrefix``
+     - H.264: a coeff_abs_level_minus1 suffix prefix of more than 14 ones;
+       H.265: a coeff_abs_level_remaining prefix of more than 17 ones
+   * - 0x03
+     - ``ErrLastPos``
+     - a last significant position outside the block
+   * - 0x04
+     - ``ErrLevelRange``
+     - a coefficient outside -32768 to 32767
+   * - 0x05
+     - ``ErrSliceUnderrun``
+     - the slice data runs out before the terminate bin that ends the job
+   * - 0x06
+     - ``ErrTrailing``
+     - nonzero bits or bytes after the stop bit
+   * - 0x07
+     - ``ErrTermValue``
+     - a ``TermMustEnd`` terminate bin decoded as 0
+   * - 0x10
+     - ``ErrAxiRead``
+     - SLVERR or DECERR on a read of the job
+   * - 0x11
+     - ``ErrAxiWrite``
+     - SLVERR or DECERR on a write of the job
+   * - 0x12
+     - ``ErrWatchdog``
+     - the job exceeded its watchdog budget
+   * - 0x13
+     - ``ErrBusTimeout``
+     - a transaction of the job stayed outstanding for ``BUS_TIMEOUT`` cycles
+   * - 0x20
+     - ``ErrDesc``
+     - the descriptor failed its checks
+   * - 0x21
+     - ``ErrTablesInvalid``
+     - the job reached the head while the tables were invalid
+   * - 0x22
+     - ``ErrSnapshotInvalid``
+     - a snapshot job without a valid snapshot
+   * - 0x23
+     - ``ErrRecordOverflow``
+     - decoder records exceed the record capacity
+   * - 0x24
+     - ``ErrStreamOverflow``
+     - encoder output exceeds the capacity (the job runs to its end)
+   * - 0x25
+     - ``ErrRequest``
+     - a residual request with fields outside their ranges
+   * - 0x27
+     - ``ErrParserAbort``
+     - a ``SynAbort`` request
+   * - 0x28
+     - ``ErrHostAbort``
+     - ``CTRL.ABORT`` while the job runs
+   * - 0x29
+     - ``ErrRecordField``
+     - encoder input header inconsistent with its request
+   * - 0x2A
+     - ``ErrRecordEmpty``
+     - encoder input lists a sub-block without a nonzero coefficient
+   * - 0x2B
+     - ``ErrSignParity``
+     - encoder input violates the sign hiding parity
+   * - 0x2C
+     - ``ErrRecordUnderrun``
+     - encoder residual request beyond the record length
+
+The two prefix limits follow from the 16-bit coefficient range. An H.264
+coefficient of magnitude at most 32768 needs a UEG0 suffix value of at most
+32753, whose EG0 prefix has 14 ones. An H.265 remaining level of at most
+32767 with cRiceParam 0 has a prefix of at most 17 ones, and a larger
+cRiceParam needs fewer.
+
+The watchdog counts the cycles of a running job except those in which the
+engine waits for memory data, for a write buffer, or on the syntax port
+(waiting for a request or for ``syn_rsp_ready_i``). It fires when the count
+exceeds ``WDOG_BASE + WDOG_PER_BYTE * length + WDOG_PER_BLOCK * blocks``,
+where length is word 3 of the descriptor and blocks the residual requests
+so far.
+
+Concurrent events
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Outcome
+   * - ``DESC_TAIL`` written while the engine compares it
+     - the engine uses the old or the new value; either order is correct
+       because the tail only grows
+   * - W1C of an ``IRQ_STATUS`` bit in the cycle the engine sets it
+     - the bit stays set
+   * - ``CTRL.TABLE_LOAD`` while jobs are queued, prepared or running
+     - rejected with ``IRQ_STATUS.TABLE_ERROR``; the host clears
+       ``CTRL.ENABLE`` and waits for ``STATUS.BUSY`` to fall first
+   * - ``CTRL.ABORT`` while a finished job's completion is being written
+     - no effect on that job; the abort applies only to a running job
+   * - ``CTRL.ABORT`` and an engine error in the same cycle
+     - the engine error is recorded (first error wins, engine sources
+       ahead of the host)
+   * - snapshot request against the next job's table load
+     - see Context snapshot
+   * - descriptor ring full
+     - a ``DESC_TAIL`` write beyond 16 descriptors is ignored
+   * - completion ring full
+     - the finished job waits, and no new job starts
+   * - syntax request in the first cycle after a reset
+     - accepted; a begin waits for a ready job, any other request is
+       answered ``RspAborted``
+   * - AXI error for a prefetched job while another job runs
+     - charged to the prefetched job, which completes ``NotRun``; the
+       running job is not affected
+   * - AXI write error on a completing job while the next job runs
+     - recorded in the completing job's record

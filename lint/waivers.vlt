@@ -1,0 +1,7 @@
+`verilator_config
+// package constants serve both variants and the testbench, so each build leaves some unused
+lint_off -rule UNUSEDPARAM -file "*slp_pkg.sv"
+// assertion disable conditions sample the asynchronous reset; no logic does
+lint_off -rule SYNCASYNCNET
+// each variant leaves the other variant's streams of slp_job open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/slp_cabac_*.sv"

@@ -1,0 +1,22 @@
+# 333 MHz, times in ps as the ASAP7 libraries use
+set clock_period 3000
+set io_max [expr {0.30 * $clock_period}]
+set io_min 50
+
+create_clock -name core_clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 60 [get_clocks core_clk]
+
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
+set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
+
+set_input_delay -max $io_max -clock core_clk $data_inputs
+set_input_delay -min $io_min -clock core_clk $data_inputs
+set_output_delay -max $io_max -clock core_clk [all_outputs]
+set_output_delay -min $io_min -clock core_clk [all_outputs]
+
+# the pin reset enters two synchronizer stages before any logic sees it
+set_input_delay -max $io_max -clock core_clk [get_ports rst_ni]
+set_input_delay -min $io_min -clock core_clk [get_ports rst_ni]
+set_false_path -from [get_ports rst_ni]
+
+set_load 2.0 [all_outputs]

@@ -1,0 +1,225 @@
+// one syntax port request; blk is set for SynResidual only
+class slp_item;
+  slp_syn_req_t req;
+  slp_block blk;
+
+  function new(slp_syn_req_t request, slp_block block = null);
+    req = request;
+    blk = block;
+  endfunction
+endclass
+
+// A job script: the descriptor fields and the ordered syntax port requests.
+// Values in the requests and the blocks' coefficients are inputs of the encoder
+// direction and are ignored by the decoder direction.
+class slp_job;
+  slp_std_e standard;
+  int unsigned init_type;
+  int unsigned slice_qp;
+  bit field_pic;
+  bit sign_hiding;
+  bit init_snapshot;
+  int unsigned zero_prefix;
+  int unsigned tag;
+  int unsigned slice_capacity;
+  int unsigned record_capacity;
+  slp_item items[$];
+
+  function new(slp_std_e kind = StdHevc, int unsigned init = 0, int unsigned qp = 26,
+               int unsigned job_tag = 0);
+    standard = kind;
+    init_type = init;
+    slice_qp = qp;
+    tag = job_tag;
+  endfunction
+
+  function slp_syn_req_t blank(slp_syn_op_e op);
+    slp_syn_req_t req;
+    req = '0;
+    req.op = op;
+    req.tag = 16'(tag);
+    return req;
+  endfunction
+
+  function void add(slp_syn_req_t req, slp_block blk = null);
+    slp_item item;
+    item = new(req, blk);
+    items.push_back(item);
+  endfunction
+
+  function void add_begin();
+    add(blank(SynBegin));
+  endfunction
+
+  function void add_regular(int unsigned ctx, bit value = 0);
+    slp_syn_req_t req;
+    req = blank(SynRegular);
+    req.ctx = CtxW'(ctx);
+    req.value = 16'(value);
+    add(req);
+  endfunction
+
+  // count bins 1 to 16, bin j in value[j]
+  function void add_bypass(int unsigned count, int unsigned value = 0);
+    slp_syn_req_t req;
+    req = blank(SynBypass);
+    req.count = 5'(count);
+    req.value = 16'(value);
+    add(req);
+  endfunction
+
+  function void add_terminate(slp_term_e kind, bit value = 0);
+    slp_syn_req_t req;
+    req = blank(SynTerminate);
+    req.term = kind;
+    req.value = 16'(value);
+    add(req);
+  endfunction
+
+  function void add_unit(slp_unit_t unit);
+    slp_syn_req_t req;
+    req = blank(SynUnit);
+    req.unit = unit;
+    add(req);
+  endfunction
+
+  function void add_residual(slp_block blk);
+    slp_syn_req_t req;
+    req = blank(SynResidual);
+    req.resid = blk.resid();
+    add(req, blk);
+  endfunction
+
+  // count raw bits 0 to 16, the first bit in value[count-1]
+  function void add_raw(int unsigned count, int unsigned value, bit align = 0, bit reinit = 0);
+    slp_syn_req_t req;
+    req = blank(SynRaw);
+    req.count = 5'(count);
+    req.value = 16'(value);
+    req.align = align;
+    req.reinit = reinit;
+    add(req);
+  endfunction
+
+  function void add_snapshot();
+    add(blank(SynSnapshot));
+  endfunction
+
+  function void add_abort(slp_err_e code);
+    slp_syn_req_t req;
+    req = blank(SynAbort);
+    req.abort_code = code;
+    add(req);
+  endfunction
+
+  function slp_desc_ctrl_t ctrl();
+    slp_desc_ctrl_t value;
+    value = '0;
+    value.standard = 2'(standard);
+    value.init_type = 2'(init_type);
+    value.slice_qp = QpW'(slice_qp);
+    value.field_pic = field_pic;
+    value.sign_hiding = sign_hiding;
+    value.init_snapshot = init_snapshot;
+    value.zero_prefix = 2'(zero_prefix);
+    value.tag = JobTagW'(tag);
+    return value;
+  endfunction
+
+  // the encoder's input record stream
+  function void records(output slp_beat_t beats[$]);
+    beats.delete();
+    foreach (items[i]) if (items[i].req.op == SynResidual) items[i].blk.records(beats);
+  endfunction
+
+  function int unsigned block_count();
+    int unsigned count;
+    count = 0;
+    foreach (items[i]) if (items[i].req.op == SynResidual) count++;
+    return count;
+  endfunction
+
+  function slp_job copy();
+    slp_job job;
+    job = new(standard, init_type, slice_qp, tag);
+    job.field_pic = field_pic;
+    job.sign_hiding = sign_hiding;
+    job.init_snapshot = init_snapshot;
+    job.zero_prefix = zero_prefix;
+    job.slice_capacity = slice_capacity;
+    job.record_capacity = record_capacity;
+    foreach (items[i]) job.add(items[i].req, (items[i].blk == null) ? null : items[i].blk.copy());
+    return job;
+  endfunction
+endclass
+
+// Everything one direction of the model produces for a job.
+class slp_result;
+  slp_err_e err;
+  int unsigned err_pos;
+  int err_item;
+  int err_block;
+  bit not_run;
+  bit unfinished;
+  bit overflow;
+  int unsigned bytes_needed;
+
+  byte unsigned bytes[$];
+  int unsigned stream_bytes;
+  slp_syn_rsp_t rsp[$];
+  slp_block blocks[$];
+  slp_beat_t records[$];
+  int unsigned record_bytes;
+
+  int unsigned regular_bins;
+  int unsigned bypass_bins;
+  int unsigned term_bins;
+  int unsigned block_count;
+
+  slp_bank_t ctx_init;
+  slp_bank_t ctx_after_block[$];
+  slp_bank_t ctx_final;
+  bit snapshot_valid;
+  slp_bank_t snapshot;
+  slp_bin_t bin_trace[$];
+
+  function new();
+    err = ErrNone;
+    err_item = -1;
+    err_block = -1;
+  endfunction
+
+  function bit ok();
+    return err == ErrNone;
+  endfunction
+
+  function slp_job_stats_t stats();
+    slp_job_stats_t value;
+    value.regular_bins = regular_bins;
+    value.bypass_bins = bypass_bins;
+    value.term_bins = 16'(term_bins);
+    value.blocks = 16'(block_count);
+    value.stream_bytes = stream_bytes;
+    value.record_bytes = record_bytes;
+    return value;
+  endfunction
+
+  // the completion record without the cycle count
+  function slp_cmpl_t cmpl(int unsigned tag);
+    slp_cmpl_t value;
+    value = '0;
+    value.tag = JobTagW'(tag);
+    value.code = err;
+    value.flags[CmplFlagError] = (err != ErrNone);
+    value.flags[CmplFlagOverflow] = overflow;
+    value.flags[CmplFlagNotRun] = not_run;
+    value.err_pos = err_pos;
+    value.stream_bytes = overflow ? bytes_needed : stream_bytes;
+    value.record_bytes = record_bytes;
+    value.regular_bins = regular_bins;
+    value.bypass_bins = bypass_bins;
+    value.term_bins = 16'(term_bins);
+    value.blocks = 16'(block_count);
+    return value;
+  endfunction
+endclass

@@ -34,14 +34,21 @@ elab-%:
 	@echo "elab $*: clean"
 
 # test: unit tests, then top-level tests
-test: unit top
+test: model-check unit top
+
+# reference model self-test: model encoder against model decoder and the thesis tables
+model-check:
+	@mkdir -p $(BUILD)/model
+	$(SIM_RUN) -f dv/model/files.f --top model_selftest +seed=1 +jobs=300 > $(BUILD)/model/run.log 2>&1 \
+	  || { tail -20 $(BUILD)/model/run.log; echo "FAIL model-check"; exit 1; }
+	@tail -1 $(BUILD)/model/run.log
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	cd $(BUILD)/unit/$* && $(SIM_RUN) -f $(CURDIR)/dv/unit/$*/files.f --top tb_$* -I $(CURDIR)/rtl/include > run.log 2>&1 \
-	  && grep -q PASS run.log || { tail -40 run.log; echo "FAIL unit $*"; exit 1; }
+	$(SIM_RUN) -f dv/unit/$*/files.f --top tb_$* > $(BUILD)/unit/$*/run.log 2>&1 \
+	  && grep -q PASS $(BUILD)/unit/$*/run.log || { tail -40 $(BUILD)/unit/$*/run.log; echo "FAIL unit $*"; exit 1; }
 	@echo "PASS unit $*"
 
 -include dv/tb.mk

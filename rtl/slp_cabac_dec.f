@@ -6,6 +6,7 @@ rtl/common/slp_ram_1p.sv
 rtl/job/slp_axi.sv
 rtl/job/slp_job.sv
 rtl/err/slp_err.sv
+rtl/ctx/slp_ctx_bank.sv
 rtl/ctx/slp_ctx.sv
 rtl/bits/slp_bits_dec.sv
 rtl/arith/slp_arith_dec.sv

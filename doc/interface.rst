@@ -52,6 +52,39 @@ Every port is synchronous to ``clk_i`` (333 MHz in the reference flow).
      - 
      - syntax response channel, ``slp_syn_rsp_t``
 
+The AXI4 manager issues INCR bursts (AxBURST 01) of 16-byte beats (AxSIZE
+4) of 1 to 16 beats that never cross a 4 KB boundary, with AxCACHE 0011 and
+AxPROT 000. At most eight read bursts and eight write bursts are
+outstanding. Every stream has its own ID, and responses of one ID must return
+in order, while different IDs may interleave at beat granularity. An AW is
+issued only once all of its W data is buffered, and W data never precedes its
+AW by more than the interconnect accepts (the W beats of a burst follow its
+AW in issue order). WSTRB marks the written bytes of partial slice-byte
+beats, and is all ones on record and completion beats. RREADY and BREADY are
+high whenever the engine is out of reset, because every read burst is issued
+only with buffer room for all of its beats.
+
+.. list-table:: AXI IDs
+   :header-rows: 1
+   :widths: 15 85
+
+   * - ID
+     - Stream
+   * - 0
+     - descriptor reads
+   * - 1
+     - table header and initial-state reads
+   * - 2
+     - slice byte reads (decoder)
+   * - 3
+     - record reads (encoder)
+   * - 8
+     - record writes (decoder)
+   * - 9
+     - slice byte writes (encoder)
+   * - 10
+     - completion record writes
+
 Reset
 -----
 
@@ -66,10 +99,11 @@ completes normally and a syntax request is accepted.
 A soft reset (``CTRL.SOFT_RESET``) resets the engine without the
 interconnect. The engine first drains the bus: it issues no new burst, sends
 the W data of every issued burst, and accepts every outstanding R and B.
-During the drain the syntax port keeps accepting requests and answers every
-accepted request, including one accepted before the soft reset, with
-``RspAborted``. When the bus and the syntax port are idle, the engine resets
-all of its logic except the ``BUS_HANG`` status bit. The ports behave as
+During the drain the syntax port accepts no new request and answers every
+accepted request that has not yet been answered with ``RspAborted`` (a
+response already presented keeps its payload until it is taken). When the
+bus is idle and those responses have been taken, the engine resets all of
+its logic except the ``BUS_HANG`` status bit. Only the bus drain is timed. The ports behave as
 during a pin reset for the cycles of that internal reset (about four). If the
 drain does not finish within ``BUS_TIMEOUT`` cycles, ``STATUS.BUS_HANG`` and
 ``IRQ_STATUS.BUS_HANG`` are set instead, the engine stays in the drain, and
@@ -77,7 +111,9 @@ only the pin reset clears it.
 
 After either reset every ring pointer is zero, the tables are invalid and
 every register holds its reset value. After a soft reset
-``IRQ_STATUS.SOFT_RESET_DONE`` is set. Requests arriving on the syntax port
+``IRQ_STATUS.SOFT_RESET_DONE`` is set. ``IRQ_ENABLE`` is 0 at that point,
+so the host polls for it. The parser, like the interconnect, must be reset
+with the pin reset, because responses it is owed are lost. Requests arriving on the syntax port
 after a reset are answered ``RspAborted`` until a begin request matches a
 job.
 
@@ -85,7 +121,11 @@ Registers
 ---------
 
 The register block occupies 4 KB. An access to an offset not listed here
-completes with ``pslverr_o`` high, reads zero and writes nothing. Reserved
+completes with ``pslverr_o`` high, reads zero and writes nothing. A write to
+a read-only register completes without error and has no effect. Writes to
+the base registers take effect for descriptors, completions and table loads
+that start after the write, so the host changes them only while
+``STATUS.BUSY`` is 0. Reserved
 bits read zero and ignore writes. ``pready_o`` is high in the access phase of
 every transfer (no wait states) except during reset.
 
@@ -208,6 +248,12 @@ every transfer (no wait states) except during reset.
 runs or completes, or a table load runs. ``STATUS.RUNNING`` is high from a
 job's start to its end on the syntax port.
 
+``CTRL.ABORT`` ends the running job with ``ErrHostAbort``. With no job
+running, it retires the head job if that job is prepared and waiting for its
+begin, which then completes with ``ErrHostAbort`` and the ``NotRun`` flag, so
+a host can remove a job that the parser will never begin. Otherwise it has
+no effect and is not kept.
+
 Descriptor ring
 ---------------
 
@@ -253,7 +299,8 @@ that its bus transactions are charged to.
        to 2), for emulation prevention
    * - 0
      - [31:16]
-     - job tag
+     - job tag; must differ from the tags of the other jobs in the ring and
+       of the two jobs before them (a sequence number serves)
    * - 1, 2
      - 
      - slice buffer address [31:0], [39:32] in word 2 bits [7:0]; any byte
@@ -307,7 +354,9 @@ The engine holds no table values. Firmware builds a table image at
 
 A table load reads bytes 0 to 383 and builds the engine's extended rows. It
 is accepted only while ``STATUS.BUSY`` is 0. Otherwise it is rejected and
-``IRQ_STATUS.TABLE_ERROR`` is set. On success ``STATUS.TABLES_VALID`` and
+``IRQ_STATUS.TABLE_ERROR`` is set. A job that reaches the head while a load
+runs waits for it, and completes with ``ErrTablesInvalid`` only if the
+tables are invalid with no load running. On success ``STATUS.TABLES_VALID`` and
 ``IRQ_STATUS.TABLE_DONE`` are set. A read error leaves the tables invalid and
 sets ``TABLE_ERROR``. The initial-state block of each job is read when the job
 is prepared, so the blocks may change between jobs.
@@ -511,16 +560,23 @@ split a slice. Jobs complete in submission order.
    the completion record, advances ``CMPL_HEAD``, sets ``IRQ_STATUS.JOB_DONE``
    and, for an error, ``JOB_ERROR``.
 
-A job that fails before it runs (descriptor check, read error on its
-descriptor, initial states or input, invalid tables, missing snapshot)
-completes with its error and the flag ``NotRun`` when it reaches the head,
-without a begin request. A parser that then sends a begin for it receives
-``RspAborted``.
+A job that fails before it runs completes with its error and the flag
+``NotRun`` when it reaches the head, without a begin request. It fails
+before it runs when an error is charged to it before its begin request is
+accepted: a descriptor check, a read error on its descriptor, initial states
+or input, invalid tables, or a missing snapshot. An error charged in the
+cycle in which its begin is accepted, or later, aborts the running job
+instead. A parser that sends a begin for a job that completed ``NotRun``
+receives ``RspAborted``, and the next job is left alone.
 
-The decoder writes its output at the record buffer address. After the last
-terminate bin the bytes after the stop bit up to the byte boundary must be 0,
-and every later byte up to the slice length must be 0x00 (cabac_zero_words),
-otherwise the job ends with ``ErrTrailing``.
+The decoder writes its output at the record buffer address. When a
+terminate bin of an end kind decodes 1, the last bit that the arithmetic
+decoder read is the rbsp_stop_one_bit and must be 1. The bits after it up to
+the byte boundary must be 0, and every later byte up to the slice length must
+be 0x00 after emulation-prevention removal (cabac_zero_words). Otherwise the
+job ends with ``ErrTrailing``, and the terminate request is answered
+``RspAborted``. ``ErrSliceUnderrun`` is judged on the bits that committed
+bins consume, so a clean slice never raises it.
 
 Completion record
 -----------------
@@ -562,8 +618,9 @@ Completion records of 32 bytes go to ``CMPL_BASE + 32 * CMPL_HEAD[3:0]``.
      - bypass bins
    * - 6
      - [15:0] / [31:16]
-     - terminate bins / residual blocks (the index of the block in which the
-       first error occurred is blocks - 1)
+     - terminate bins / residual blocks, each saturating at 65535 (the
+       index of the block in which the first error occurred is blocks - 1
+       below that)
    * - 7
      - 
      - cycles from the job's start to its end
@@ -648,13 +705,24 @@ Context snapshot
 The engine has two context banks. While a job runs on the active bank, the
 idle bank receives the next job's initial states, or a snapshot of the active
 bank. A snapshot serves only the job that immediately follows the job that
-took it, and only if that job's descriptor selects the snapshot. If the next
-job's descriptor, already read, selects the table image, a snapshot request is
+took it (a job that completed ``NotRun`` in between counts as following),
+and only if that job's descriptor selects the snapshot. If the next job's
+descriptor, already read, selects the table image, a snapshot request is
 answered ``RspOk`` and has no effect. If the next descriptor has not been read
 yet, the snapshot is taken, and a later table-image job overwrites it. A job
-that ends with an error leaves no valid snapshot, and the last of several
-snapshot requests in one job is the one that counts. A snapshot job whose
-previous job left no valid snapshot completes with ``ErrSnapshotInvalid``.
+whose run on the syntax port ends with an error leaves no valid snapshot (a
+write error reported after its end does not change this), and the last of
+several snapshot requests in one job is the one that counts. A snapshot job
+whose previous job left no valid snapshot completes with
+``ErrSnapshotInvalid``.
+
+One snapshot serves these stream structures: wavefront rows, one job per
+row, where the parser takes the snapshot after the second CTU of each row;
+and dependent slice segments without wavefronts, where the parser takes a
+snapshot before every end_of_slice_segment_flag so that the last one holds
+the states at the segment's end (a terminate bin uses no context). A stream
+that combines wavefronts with dependent slice segments ending inside a row
+needs two snapshots at once and is not served.
 
 Errors
 ------
@@ -700,7 +768,11 @@ Errors
      - the job exceeded its watchdog budget
    * - 0x13
      - ``ErrBusTimeout``
-     - a transaction of the job stayed outstanding for ``BUS_TIMEOUT`` cycles
+     - a transaction of the job stayed outstanding for ``BUS_TIMEOUT``
+       cycles; ``STATUS.BUS_HANG`` and ``IRQ_STATUS.BUS_HANG`` are set as
+       well, the job completes without waiting for the lost transaction if
+       the write channel still works, and no further job starts until a
+       reset
    * - 0x20
      - ``ErrDesc``
      - the descriptor failed its checks
@@ -715,7 +787,8 @@ Errors
      - decoder records exceed the record capacity
    * - 0x24
      - ``ErrStreamOverflow``
-     - encoder output exceeds the capacity (the job runs to its end)
+     - encoder output exceeds the capacity; the job is not aborted and
+       runs to its end
    * - 0x25
      - ``ErrRequest``
      - a residual request with fields outside their ranges
@@ -744,12 +817,18 @@ coefficient of magnitude at most 32768 needs a UEG0 suffix value of at most
 32767 with cRiceParam 0 has a prefix of at most 17 ones, and a larger
 cRiceParam needs fewer.
 
-The watchdog counts the cycles of a running job except those in which the
-engine waits for memory data, for a write buffer, or on the syntax port
-(waiting for a request or for ``syn_rsp_ready_i``). It fires when the count
-exceeds ``WDOG_BASE + WDOG_PER_BYTE * length + WDOG_PER_BLOCK * blocks``,
-where length is word 3 of the descriptor and blocks the residual requests
-so far.
+The watchdog counts the cycles of a running job in which a residual block
+is being walked, except those in which the engine waits for memory data or
+for a write buffer. Outside residual blocks every engine step answers a
+parser request within a bounded number of cycles, so only a walk can run on
+by itself. It fires when the count exceeds
+``WDOG_BASE + WDOG_PER_BYTE * length + WDOG_PER_BLOCK * blocks``, where
+length is word 3 of the descriptor and blocks the residual requests so far
+(a 32-bit count).
+
+When a later error ends an encoder job that has overflowed, the code is that
+error, the overflow flag stays set, and word 2 holds the bytes counted up to
+the error, which is then not the number of bytes needed.
 
 Concurrent events
 -----------------
@@ -761,15 +840,20 @@ Concurrent events
    * - Event
      - Outcome
    * - ``DESC_TAIL`` written while the engine compares it
-     - the engine uses the old or the new value; either order is correct
-       because the tail only grows
+     - the engine uses the old or the new value in that cycle; either order
+       is correct because a valid write only adds descriptors
    * - W1C of an ``IRQ_STATUS`` bit in the cycle the engine sets it
      - the bit stays set
-   * - ``CTRL.TABLE_LOAD`` while jobs are queued, prepared or running
+   * - ``CTRL.TABLE_LOAD`` while ``STATUS.BUSY`` is 1
      - rejected with ``IRQ_STATUS.TABLE_ERROR``; the host clears
        ``CTRL.ENABLE`` and waits for ``STATUS.BUSY`` to fall first
+   * - ``CTRL.TABLE_LOAD`` accepted, then ``CTRL.ENABLE`` set with
+       descriptors in the ring
+     - descriptors are read and prepared during the load, and the head job
+       waits for the load to end
    * - ``CTRL.ABORT`` while a finished job's completion is being written
-     - no effect on that job; the abort applies only to a running job
+     - no effect on that job; the abort applies to a running job or a
+       ready head job
    * - ``CTRL.ABORT`` and an engine error in the same cycle
      - the engine error is recorded (first error wins, engine sources
        ahead of the host)
@@ -782,6 +866,8 @@ Concurrent events
    * - syntax request in the first cycle after a reset
      - accepted; a begin waits for a ready job, any other request is
        answered ``RspAborted``
+   * - an error charged to the head job in the cycle its begin is accepted
+     - the job starts and is aborted at once with that error
    * - AXI error for a prefetched job while another job runs
      - charged to the prefetched job, which completes ``NotRun``; the
        running job is not affected

@@ -143,9 +143,13 @@ The port drives one ``slp_bin_req_t`` per cycle into ``slp_arith_dec``. It
 either forwards its own requests (syntax bins) or the request of the walk
 that owns the current residual block. The engine answers every accepted
 request with exactly one ``slp_bin_res_t``, in order. The result of a request
-accepted in cycle *t* is valid at the earliest in cycle *t* + 2 (context
-stage in *t* + 1 reads the states, decode stage in *t* + 1 or later decides,
-result registered). A walk therefore issues each request without knowing the
+accepted in cycle *t* is valid at the earliest in cycle *t* + 2: the context
+stage reads the states in cycle *t* from the request as presented, the decode
+stage decides in *t* + 1 or later, and the result is registered. A request
+accepted in *t* + 1 therefore sees at most one unresolved group before it,
+the one accepted in *t*, and ``sel`` summarizes exactly that group. The
+engine may hold ``req_ready_o`` low (window refill, forwarding hazard), and
+the walk then keeps its request. A walk therefore issues each request without knowing the
 result of the request before it. It expresses the dependency with the fields
 below instead of waiting.
 
@@ -172,18 +176,20 @@ below instead of waiting.
 
 ``next`` and ``ctx_b``
   After the first bin decodes to value ``v``, ``next[s][v]`` says what
-  follows: ``NextNone`` ends the group after one bin, ``NextIndex`` decodes a
+  follows (with ``SelNone``, ``s`` is 0): ``NextNone`` ends the group after one bin, ``NextIndex`` decodes a
   second bin on ``ctx_b[v]``, and ``NextSame`` decodes a second bin on the
   first bin's own context, whose state has just been updated. The engine
   reads at most four states per request: ``ctx_a[0]``, ``ctx_a[1]``,
-  ``ctx_b[0]`` and ``ctx_b[1]``.
+  ``ctx_b[0]`` and ``ctx_b[1]``. A ``NextIndex`` whose ``ctx_b[v]`` equals
+  the first bin's context is not allowed (the walk uses ``NextSame``), and
+  the engine asserts this.
 
 ``commit``
   For a bypass group, ``commit[p]`` gives how many of the ``count`` bins are
   committed when the decoded bins form pattern ``p`` (bit ``j`` of ``p`` is
   bin ``j``, bin 0 first; bins beyond ``count`` read as 0). The walk fills it
   from its registered state, so the engine needs no decision of its own. A
-  commit of 0 is not allowed.
+  commit of 0 or above ``count`` is not allowed.
 
 ``slp_bin_res_t``
   ``count`` bins were committed, bin ``j`` in ``value[j]``; for
@@ -275,6 +281,13 @@ served from the register.
 Errors and statistics
 ---------------------
 
+The port's ``wait_o`` is high in every cycle of a running job in which no
+residual block is queued or being walked, and the window's ``starved_o`` and
+the job unit's ``wait_mem_o`` mark memory waits. The watchdog counts the
+other cycles. A bus timeout sets the sticky bus hang status at once, and the
+job unit completes the job without waiting for the engine to become idle,
+because the lost transaction never returns; no later job starts.
+
 Each unit reports ``slp_err_ev_t`` events for its own checks. ``slp_err``
 keeps the first error of the running job with ``byte_pos_i`` and the block
 count, and ``slp_job`` writes them into the completion record. The bin
@@ -285,9 +298,10 @@ job ends.
 Soft reset
 ----------
 
-While ``drain_o`` is high the port accepts every request and answers it with
-``RspAborted``, including requests already accepted, and raises ``idle_o``
-when no response is owed. ``slp_job`` stops issuing bursts, completes the W
+While ``drain_o`` is high the port accepts no new request, answers every
+accepted request not yet answered with ``RspAborted`` (a response already
+presented keeps its payload), and raises ``idle_o`` when no response is owed.
+Only the bus drain is timed against ``BUS_TIMEOUT``. ``slp_job`` stops issuing bursts, completes the W
 data of issued bursts, takes every R and B, and asserts ``eng_rst_req_o``
 once the bus and the port are idle. That reset reaches every unit and the
 registers through the reset synchronizer.

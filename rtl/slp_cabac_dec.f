@@ -11,6 +11,8 @@ rtl/ctx/slp_ctx.sv
 rtl/bits/slp_bits_dec.sv
 rtl/arith/slp_arith_dec.sv
 rtl/arith/slp_port_dec.sv
+rtl/avc/slp_avc_pkg.sv
+rtl/avc/slp_avc_cbf.sv
 rtl/avc/slp_avc_dec.sv
 rtl/nbr/slp_nbr.sv
 rtl/hevc/slp_hevc_dec.sv

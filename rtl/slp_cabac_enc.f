@@ -11,6 +11,8 @@ rtl/ctx/slp_ctx.sv
 rtl/bits/slp_bits_enc.sv
 rtl/arith/slp_arith_enc.sv
 rtl/arith/slp_port_enc.sv
+rtl/avc/slp_avc_pkg.sv
+rtl/avc/slp_avc_cbf.sv
 rtl/avc/slp_avc_enc.sv
 rtl/nbr/slp_nbr.sv
 rtl/hevc/slp_hevc_enc.sv

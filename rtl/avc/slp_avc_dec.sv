@@ -1,49 +1,672 @@
 module slp_avc_dec
   import slp_pkg::*;
+  import slp_avc_pkg::*;
 (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic job_start_i,
-    input  slp_job_cfg_t job_cfg_i,
-    input  logic abort_i,
-    input  slp_resid_t resid_i,
-    input  logic resid_valid_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic job_start_i,
+    input slp_job_cfg_t job_cfg_i,
+    input logic abort_i,
+    input slp_resid_t resid_i,
+    input logic resid_valid_i,
     output logic resid_ready_o,
-    input  slp_unit_t unit_i,
-    input  logic unit_valid_i,
+    input slp_unit_t unit_i,
+    input logic unit_valid_i,
     output logic unit_ready_o,
     output slp_nbr_req_t nbr_req_o,
-    input  logic nbr_ready_i,
-    input  logic nbr_rsp_valid_i,
-    input  logic [NbrFlagsW-1:0] nbr_rsp_i,
+    input logic nbr_ready_i,
+    input logic nbr_rsp_valid_i,
+    input logic [NbrFlagsW-1:0] nbr_rsp_i,
     output slp_bin_req_t bin_req_o,
     output logic bin_req_valid_o,
-    input  logic bin_req_ready_i,
-    input  slp_bin_res_t bin_res_i,
-    input  logic bin_res_valid_i,
+    input logic bin_req_ready_i,
+    input slp_bin_res_t bin_res_i,
+    input logic bin_res_valid_i,
     output logic done_valid_o,
     output logic done_cbf_o,
     output logic [SbCountW-1:0] done_sb_count_o,
     output slp_rec_beat_t rec_o,
     output logic rec_valid_o,
-    input  logic rec_ready_i,
+    input logic rec_ready_i,
     output slp_err_ev_t err_o,
     output logic idle_o
 );
 
-`include "slp_assert.svh"
+  `include "slp_assert.svh"
 
-  assign resid_ready_o = '0;
-  assign unit_ready_o = '0;
-  assign nbr_req_o = '0;
-  assign bin_req_o = '0;
-  assign bin_req_valid_o = '0;
-  assign done_valid_o = '0;
-  assign done_cbf_o = '0;
-  assign done_sb_count_o = '0;
-  assign rec_o = '0;
-  assign rec_valid_o = '0;
-  assign err_o = '0;
-  assign idle_o = '0;
+  localparam int unsigned DescDepth = 8;
+  localparam int unsigned DescCountW = $clog2(DescDepth + 1);
+  localparam int unsigned MagW = 17;
+  localparam int unsigned PrefixGroups = 7;
+  localparam int unsigned UnaryGroups = 4;
+
+  typedef enum logic [3:0] {
+    WalkIdle,
+    WalkCbf,
+    WalkSig0,
+    WalkSigWait,
+    WalkSig,
+    WalkPrefix0,
+    WalkPrefix,
+    WalkUnary,
+    WalkSuffix,
+    WalkSign,
+    WalkDone,
+    WalkFail
+  } walk_state_e;
+
+  typedef enum logic [2:0] {
+    DescCbf,
+    DescSig,
+    DescPrefix,
+    DescUnary,
+    DescSuffix,
+    DescSign
+  } desc_kind_e;
+
+  // what an engine request in flight was for
+  typedef struct packed {
+    desc_kind_e kind;
+    logic [1:0] group;
+    logic [2:0] width;
+    logic sign;
+    idx_t slot;
+  } desc_t;
+
+  typedef enum logic [1:0] {
+    OutIdle,
+    OutLow,
+    OutHigh,
+    OutHeader
+  } out_state_e;
+
+  // block and issue state
+  walk_state_e st_q;
+  walk_state_e st_e;
+  walk_state_e st_d;
+  slp_resid_t blk_q;
+  logic field_q;
+  idx_t last_idx_q;
+  idx_t pos_q;
+  idx_t pos_e;
+  idx_t pos_d;
+  logic [15:0] map_q;
+  logic [15:0] map_e;
+  logic [15:0] map_d;
+  idx_t lvl_q;
+  idx_t lvl_e;
+  idx_t lvl_d;
+  logic [2:0] grp_q;
+  logic [2:0] grp_e;
+  logic [2:0] grp_d;
+  logic [4:0] left_q;
+  logic [4:0] left_e;
+  logic [4:0] left_d;
+  logic [CtxW-1:0] sig_base_q;
+  logic [CtxW-1:0] last_base_q;
+  logic [CtxW-1:0] abs_base_q;
+  logic [CtxW-1:0] prefix_ctx_q;
+  logic hold_q;
+  logic halt_q;
+
+  // result state
+  logic cbf_q;
+  logic [3:0] pfx_q;
+  logic pfx_ended_q;
+  logic [3:0] k_q;
+  logic un_ended_q;
+  logic [14:0] suf_q;
+  logic [2:0] eq1_q;
+  logic [2:0] gt1_q;
+  logic [15:0][CoefW-1:0] coef_q;
+  slp_err_ev_t err_q;
+
+  // record output
+  out_state_e out_q;
+  logic [15:0][CoefW-1:0] out_coef_q;
+  slp_rec_hdr_t out_hdr_q;
+
+  // descriptors
+  logic desc_push;
+  desc_t desc_in;
+  logic desc_valid;
+  desc_t desc_head;
+  logic [DescCountW-1:0] desc_count;
+  logic desc_room;
+
+  logic take_block;
+  logic accept;
+  logic res_take;
+  logic sig_res;
+  logic pfx_end;
+  logic [3:0] pfx_total;
+  logic un_end;
+  logic [3:0] un_k;
+  logic err_now;
+  slp_err_e err_code;
+  logic done;
+  logic [1:0] cbf_inc;
+  logic cbf_ready;
+  logic cbf_idle;
+  logic store_cbf;
+  logic [15:0] rest;
+  idx_t slot;
+  logic [2:0] group_bins;
+  logic [2:0] gt1_cap;
+  logic [2:0] eq1_inc;
+  logic [CtxW-1:0] sig_ctx_here;
+  logic [CtxW-1:0] sig_ctx_next;
+  logic [CtxW-1:0] last_ctx_here;
+  logic [CtxW-1:0] last_ctx_next;
+  logic unused_inputs;
+  logic fin_valid;
+  logic [14:0] fin_suffix;
+  logic [CoefW-1:0] fin_level;
+
+  // coded_block_flag contexts and units
+  slp_avc_cbf u_cbf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_start_i     (job_start_i),
+      .abort_i         (abort_i),
+      .unit_i          (unit_i),
+      .unit_valid_i    (unit_valid_i),
+      .unit_ready_o    (unit_ready_o),
+      .between_blocks_i(st_q == WalkIdle && !halt_q),
+      .nbr_req_o       (nbr_req_o),
+      .nbr_ready_i     (nbr_ready_i),
+      .nbr_rsp_valid_i (nbr_rsp_valid_i),
+      .nbr_rsp_i       (nbr_rsp_i),
+      .cat_i           (blk_q.cat),
+      .blk_idx_i       (blk_q.blk_idx),
+      .c_idx_i         (blk_q.c_idx),
+      .inc_o           (cbf_inc),
+      .store_i         (store_cbf),
+      .store_cbf_i     (bin_res_i.value[0]),
+      .ready_o         (cbf_ready),
+      .idle_o          (cbf_idle)
+  );
+
+  // results
+
+  assign res_take = bin_res_valid_i && desc_valid && !halt_q && !abort_i;
+
+  always_comb begin
+    logic [3:0] added;
+    added = (bin_res_i.count == 3'd2) ? 4'd1 + 4'(bin_res_i.value[1]) : 4'd0;
+    pfx_total = pfx_q + added;
+    pfx_end = res_take && desc_head.kind == DescPrefix && !bin_res_i.dropped &&
+        (bin_res_i.count != 3'd2 || !bin_res_i.value[1] || pfx_total == 4'(AvcPrefixMax));
+  end
+
+  // a unary group commits up to and including its first 0
+  always_comb begin
+    logic [2:0] count;
+    logic ended;
+    count  = bin_res_i.count;
+    ended  = (count != 3'd0) && !bin_res_i.value[4'(count)-4'd1];
+    un_k   = k_q + 4'(ended ? count - 3'd1 : count);
+    un_end = res_take && desc_head.kind == DescUnary && !bin_res_i.dropped && ended;
+  end
+
+  assign sig_res   = res_take && desc_head.kind == DescSig;
+  assign store_cbf = res_take && desc_head.kind == DescCbf;
+
+  // coefficient completion at its sign
+  always_comb begin
+    logic [14:0] suffix;
+    logic sign;
+    logic finish;
+    logic [MagW-1:0] magnitude;
+
+    suffix = suf_q;
+    sign = bin_res_i.value[0];
+    finish = 1'b0;
+    err_now = 1'b0;
+    err_code = ErrNone;
+    if (res_take && !bin_res_i.dropped && st_q != WalkFail) begin
+      if (desc_head.kind == DescSuffix) begin
+        for (int j = 0; j < 4; j++) begin
+          if (j < int'(desc_head.width)) begin
+            if (desc_head.sign && j == int'(desc_head.width) - 1) begin
+              sign = bin_res_i.value[j];
+            end else begin
+              suffix = {suffix[13:0], bin_res_i.value[j]};
+            end
+          end
+        end
+        finish = desc_head.sign;
+      end else if (desc_head.kind == DescSign) begin
+        finish = 1'b1;
+      end else if (desc_head.kind == DescUnary && !un_end && desc_head.group == 2'd3) begin
+        err_now  = 1'b1;
+        err_code = ErrEgkPrefix;
+      end
+    end
+    if (pfx_q == 4'(AvcPrefixMax)) begin
+      magnitude = MagW'(AvcPrefixMax) + MagW'((1 << k_q) - 1) + MagW'(suffix) + MagW'(1);
+    end else begin
+      magnitude = MagW'(pfx_q) + MagW'(1);
+    end
+    if (finish && (magnitude > MagW'(32768) || (magnitude == MagW'(32768) && !sign))) begin
+      err_now  = 1'b1;
+      err_code = ErrLevelRange;
+    end
+    fin_valid  = finish;
+    fin_suffix = suffix;
+    fin_level  = sign ? CoefW'(-magnitude) : CoefW'(magnitude);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cbf_q <= 1'b0;
+      pfx_q <= '0;
+      pfx_ended_q <= 1'b0;
+      k_q <= '0;
+      un_ended_q <= 1'b0;
+      suf_q <= '0;
+      eq1_q <= '0;
+      gt1_q <= '0;
+      coef_q <= '0;
+      err_q <= '0;
+    end else begin
+      err_q <= '{valid: err_now && !abort_i, code: err_code};
+      if (job_start_i || take_block) begin
+        cbf_q <= 1'b0;
+        pfx_q <= '0;
+        pfx_ended_q <= 1'b0;
+        k_q <= '0;
+        un_ended_q <= 1'b0;
+        suf_q <= '0;
+        eq1_q <= '0;
+        gt1_q <= '0;
+        coef_q <= '0;
+      end else begin
+        if (accept && st_e == WalkPrefix0) begin
+          pfx_ended_q <= 1'b0;
+        end
+        if (accept && st_e == WalkUnary && grp_e == 3'd0) begin
+          un_ended_q <= 1'b0;
+        end
+        if (store_cbf) begin
+          cbf_q <= bin_res_i.value[0];
+        end
+        if (res_take && desc_head.kind == DescPrefix && !bin_res_i.dropped) begin
+          pfx_q <= pfx_total;
+        end
+        if (pfx_end) begin
+          pfx_ended_q <= 1'b1;
+          if (pfx_total == 4'd0) begin
+            eq1_q <= (eq1_q == 3'd4) ? eq1_q : eq1_q + 3'd1;
+          end else begin
+            gt1_q <= (gt1_q == 3'd4) ? gt1_q : gt1_q + 3'd1;
+          end
+        end
+        if (res_take && desc_head.kind == DescUnary && !bin_res_i.dropped) begin
+          k_q <= un_k;
+        end
+        if (un_end) begin
+          un_ended_q <= 1'b1;
+        end
+        if (res_take && desc_head.kind == DescSuffix) begin
+          suf_q <= fin_suffix;
+        end
+        if (fin_valid) begin
+          coef_q[desc_head.slot] <= fin_level;
+          pfx_q <= '0;
+          k_q <= '0;
+          suf_q <= '0;
+        end
+        if (done) begin
+          coef_q <= '0;
+        end
+      end
+    end
+  end
+
+  // issue
+
+  assign rest = map_e & ((16'd1 << lvl_e) - 16'd1);
+  assign slot = coef_slot(blk_q.cat, field_q, lvl_e);
+  assign group_bins = (left_e > 5'd4) ? 3'd4 : left_e[2:0];
+
+  // numDecodAbsLevelEq1 and numDecodAbsLevelGt1 as the prefix contexts see them
+  assign eq1_inc = (gt1_q != 3'd0) ? 3'd0 : (eq1_q >= 3'd3) ? 3'd4 : eq1_q + 3'd1;
+
+  always_comb begin
+    logic [2:0] limit;
+    limit   = (blk_q.cat == 3'd3) ? 3'd3 : 3'd4;
+    gt1_cap = (gt1_q > limit) ? limit : gt1_q;
+  end
+
+  // contexts of the current and the next list index, both from registers
+  assign sig_ctx_here  = sig_base_q + CtxW'(sig_inc(blk_q.cat, pos_q));
+  assign sig_ctx_next  = sig_base_q + CtxW'(sig_inc(blk_q.cat, pos_q + 4'd1));
+  assign last_ctx_here = last_base_q + CtxW'(sig_inc(blk_q.cat, pos_q));
+  assign last_ctx_next = last_base_q + CtxW'(sig_inc(blk_q.cat, pos_q + 4'd1));
+
+  // decisions that wait for a result take it in the cycle it arrives
+  always_comb begin
+    st_e   = st_q;
+    pos_e  = pos_q;
+    map_e  = map_q;
+    lvl_e  = lvl_q;
+    grp_e  = grp_q;
+    left_e = left_q;
+    unique case (st_q)
+      WalkSigWait: begin
+        if (sig_res) begin
+          if (bin_res_i.dropped) begin
+            st_e = WalkDone;
+          end else if (bin_res_i.count == 3'd2 && bin_res_i.value[1]) begin
+            map_e[pos_q] = 1'b1;
+            lvl_e = pos_q;
+            st_e = WalkPrefix0;
+          end else if (pos_q + 4'd1 == last_idx_q) begin
+            map_e[pos_q] = (bin_res_i.count == 3'd2);
+            map_e[last_idx_q] = 1'b1;
+            lvl_e = last_idx_q;
+            st_e = WalkPrefix0;
+          end else begin
+            map_e[pos_q] = (bin_res_i.count == 3'd2);
+            pos_e = pos_q + 4'd1;
+            st_e = WalkSig;
+          end
+        end
+      end
+      WalkPrefix: begin
+        // a group on offer is kept until taken, then the end is followed
+        if (hold_q) begin
+        end else if (pfx_ended_q) begin
+          st_e  = (pfx_q == 4'(AvcPrefixMax)) ? WalkUnary : WalkSign;
+          grp_e = '0;
+        end else if (pfx_end) begin
+          st_e  = (pfx_total == 4'(AvcPrefixMax)) ? WalkUnary : WalkSign;
+          grp_e = '0;
+        end
+      end
+      WalkUnary: begin
+        if (hold_q) begin
+        end else if (un_ended_q) begin
+          st_e   = WalkSuffix;
+          left_e = 5'(k_q) + 5'd1;
+        end else if (un_end) begin
+          st_e   = WalkSuffix;
+          left_e = 5'(un_k) + 5'd1;
+        end
+      end
+      default: begin
+      end
+    endcase
+    // an error stops the walk from the next cycle, which keeps the level check off the request path
+    if (err_q.valid) begin
+      st_e = WalkFail;
+    end
+  end
+
+  // request of the effective state
+  always_comb begin
+    bin_req_o = '0;
+    bin_req_o.kind = BinRegular;
+    bin_req_o.cond = CondAlways;
+    bin_req_o.sel = SelNone;
+    bin_req_o.next = {4{NextNone}};
+    bin_req_o.count = 3'd1;
+    bin_req_o.commit = full_commit(3'd1);
+    bin_req_o.term = TermEndOfSlice;
+    bin_req_valid_o = 1'b0;
+    desc_in = '0;
+    desc_in.slot = slot;
+
+    unique case (st_e)
+      WalkCbf: begin
+        bin_req_valid_o = 1'b1;
+        bin_req_o.ctx_a[0] = CtxW'(AvcCbfOffset) + cbf_offset(blk_q.cat) + CtxW'(cbf_inc);
+        desc_in.kind = DescCbf;
+      end
+      WalkSig0, WalkSig: begin
+        bin_req_valid_o = 1'b1;
+        bin_req_o.cond = (st_e == WalkSig0) ? CondOnes : CondAlways;
+        bin_req_o.ctx_a[0] = (pos_e == pos_q) ? sig_ctx_here : sig_ctx_next;
+        bin_req_o.ctx_b[1] = (pos_e == pos_q) ? last_ctx_here : last_ctx_next;
+        bin_req_o.next[0][1] = NextIndex;
+        bin_req_o.next[1][1] = NextIndex;
+        desc_in.kind = DescSig;
+      end
+      WalkPrefix0: begin
+        bin_req_valid_o = 1'b1;
+        bin_req_o.ctx_a[0] = abs_base_q + CtxW'(eq1_inc);
+        bin_req_o.ctx_b[1] = abs_base_q + CtxW'(5) + CtxW'(gt1_cap);
+        bin_req_o.next[0][1] = NextIndex;
+        bin_req_o.next[1][1] = NextIndex;
+        desc_in.kind = DescPrefix;
+      end
+      WalkPrefix: begin
+        bin_req_valid_o = (grp_e < 3'(PrefixGroups));
+        bin_req_o.cond = CondOnes;
+        bin_req_o.ctx_a[0] = prefix_ctx_q;
+        bin_req_o.next[0][1] = NextSame;
+        bin_req_o.next[1][1] = NextSame;
+        desc_in.kind = DescPrefix;
+      end
+      WalkUnary: begin
+        bin_req_valid_o = (grp_e < 3'(UnaryGroups));
+        bin_req_o.kind = BinBypass;
+        bin_req_o.cond = (grp_e == 3'd0) ? CondAlways : CondOnes;
+        bin_req_o.count = (grp_e == 3'd3) ? 3'd3 : 3'd4;
+        bin_req_o.commit = unary_commit(bin_req_o.count);
+        desc_in.kind = DescUnary;
+        desc_in.group = grp_e[1:0];
+      end
+      WalkSuffix: begin
+        bin_req_valid_o = 1'b1;
+        bin_req_o.kind = BinBypass;
+        bin_req_o.count = group_bins;
+        bin_req_o.commit = full_commit(group_bins);
+        desc_in.kind = DescSuffix;
+        desc_in.width = group_bins;
+        desc_in.sign = (left_e <= 5'd4);
+      end
+      WalkSign: begin
+        bin_req_valid_o = 1'b1;
+        bin_req_o.kind = BinBypass;
+        desc_in.kind = DescSign;
+      end
+      default: begin
+      end
+    endcase
+    bin_req_o.ctx_a[1] = bin_req_o.ctx_a[0];
+    if (!desc_room || halt_q || abort_i) begin
+      bin_req_valid_o = 1'b0;
+    end
+  end
+
+  assign accept = bin_req_valid_o && bin_req_ready_i;
+  assign desc_push = accept;
+
+  // next state
+  always_comb begin
+    st_d   = st_e;
+    pos_d  = pos_e;
+    map_d  = map_e;
+    lvl_d  = lvl_e;
+    grp_d  = grp_e;
+    left_d = left_e;
+    if (accept) begin
+      unique case (st_e)
+        WalkCbf: st_d = WalkSig0;
+        WalkSig0, WalkSig: st_d = WalkSigWait;
+        WalkPrefix0: begin
+          st_d  = WalkPrefix;
+          grp_d = 3'd1;
+        end
+        WalkPrefix, WalkUnary: grp_d = grp_e + 3'd1;
+        WalkSuffix: begin
+          left_d = left_e - 5'(group_bins);
+        end
+        default: begin
+        end
+      endcase
+      if (st_e == WalkSign || (st_e == WalkSuffix && left_e <= 5'd4)) begin
+        if (rest != '0) begin
+          lvl_d = top_bit(rest);
+          st_d  = WalkPrefix0;
+        end else begin
+          st_d = WalkDone;
+        end
+      end
+    end
+    if (done) begin
+      st_d = WalkIdle;
+    end
+  end
+
+  assign done = (st_q == WalkDone) && (desc_count == '0) && (out_q == OutIdle) && !halt_q &&
+      !abort_i && !err_q.valid;
+  assign take_block = resid_valid_i && resid_ready_o;
+  assign resid_ready_o = (st_q == WalkIdle) && cbf_ready && !halt_q && !abort_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_q <= WalkIdle;
+      blk_q <= '0;
+      field_q <= 1'b0;
+      last_idx_q <= '0;
+      pos_q <= '0;
+      map_q <= '0;
+      lvl_q <= '0;
+      grp_q <= '0;
+      left_q <= '0;
+      sig_base_q <= '0;
+      last_base_q <= '0;
+      abs_base_q <= '0;
+      prefix_ctx_q <= '0;
+      hold_q <= 1'b0;
+      halt_q <= 1'b0;
+    end else if (job_start_i) begin
+      st_q   <= WalkIdle;
+      hold_q <= 1'b0;
+      halt_q <= 1'b0;
+    end else if (abort_i || halt_q) begin
+      st_q   <= WalkIdle;
+      hold_q <= 1'b0;
+      halt_q <= 1'b1;
+    end else if (take_block) begin
+      st_q <= WalkCbf;
+      blk_q <= resid_i;
+      field_q <= job_cfg_i.field_pic;
+      last_idx_q <= last_index(resid_i.cat);
+      pos_q <= '0;
+      map_q <= '0;
+      lvl_q <= '0;
+      grp_q <= '0;
+      left_q <= '0;
+      sig_base_q <= CtxW'(job_cfg_i.field_pic ? AvcSigFieldOffset : AvcSigFrameOffset) + sig_offset(
+          resid_i.cat
+      );
+      last_base_q <= CtxW'(job_cfg_i.field_pic ? AvcLastFieldOffset : AvcLastFrameOffset) +
+          sig_offset(
+          resid_i.cat
+      );
+      abs_base_q <= CtxW'(AvcAbsOffset) + abs_offset(resid_i.cat);
+      hold_q <= 1'b0;
+    end else begin
+      // prefix bins 1 to 13 keep the context of their coefficient's first group
+      if (accept && st_e == WalkPrefix0) begin
+        prefix_ctx_q <= bin_req_o.ctx_b[1];
+      end
+      st_q   <= st_d;
+      pos_q  <= pos_d;
+      map_q  <= map_d;
+      lvl_q  <= lvl_d;
+      grp_q  <= grp_d;
+      left_q <= left_d;
+      hold_q <= bin_req_valid_o && !bin_req_ready_i;
+    end
+  end
+
+  // requests in flight
+  slp_fifo #(
+      .Width($bits(desc_t)),
+      .Depth(DescDepth)
+  ) u_desc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (job_start_i || abort_i || halt_q),
+      .push_valid_i(desc_push),
+      .push_ready_o(desc_room),
+      .push_data_i (desc_in),
+      .pop_valid_o (desc_valid),
+      .pop_ready_i (res_take),
+      .pop_data_o  (desc_head),
+      .count_o     (desc_count)
+  );
+
+  // records
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= OutIdle;
+      out_coef_q <= '0;
+      out_hdr_q <= '0;
+    end else if (job_start_i || abort_i || halt_q) begin
+      out_q <= OutIdle;
+    end else if (done) begin
+      out_q <= cbf_q ? OutLow : OutHeader;
+      out_coef_q <= coef_q;
+      out_hdr_q <= '0;
+      out_hdr_q.magic <= RecordMagic;
+      out_hdr_q.standard <= 1'b0;
+      out_hdr_q.cbf <= cbf_q;
+      out_hdr_q.size_or_cat <= blk_q.cat;
+      out_hdr_q.blk_idx <= blk_q.blk_idx;
+      out_hdr_q.c_idx <= blk_q.c_idx;
+      out_hdr_q.sb_count <= SbCountW'(cbf_q);
+      out_hdr_q.blk_tag <= blk_q.blk_tag;
+      out_hdr_q.bitmap <= 64'(cbf_q);
+    end else if (rec_ready_i) begin
+      unique case (out_q)
+        OutLow: out_q <= OutHigh;
+        OutHigh: out_q <= OutHeader;
+        OutHeader: out_q <= OutIdle;
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    rec_o.hdr = (out_q == OutHeader);
+    unique case (out_q)
+      OutLow:  rec_o.data = out_coef_q[7:0];
+      OutHigh: rec_o.data = out_coef_q[15:8];
+      default: rec_o.data = out_hdr_q;
+    endcase
+  end
+
+  assign rec_valid_o = (out_q != OutIdle);
+
+  assign unused_inputs = ^{job_cfg_i, blk_q.log2_size, blk_q.scan_idx, blk_q.tq_bypass};
+
+  assign done_valid_o = done;
+  assign done_cbf_o = cbf_q;
+  assign done_sb_count_o = SbCountW'(cbf_q);
+  assign err_o = err_q;
+  assign idle_o = (st_q == WalkIdle) && (desc_count == '0) && (out_q == OutIdle) && cbf_idle;
+
+  // checks
+  `SLP_ASSERT(rec_hold, rec_valid_o && !rec_ready_i && !abort_i |=> rec_valid_o || abort_i)
+  `SLP_ASSERT(rec_stable, rec_valid_o && !rec_ready_i && !abort_i |=> $stable(rec_o) || abort_i)
+  `SLP_ASSERT(
+      req_hold,
+      bin_req_valid_o && !bin_req_ready_i && !abort_i && !err_now |=> bin_req_valid_o || abort_i || halt_q || err_now || err_q.valid)
+  `SLP_ASSERT(req_stable, bin_req_valid_o && !bin_req_ready_i && !abort_i && !err_now |=> $stable
+                          (bin_req_o) || abort_i || halt_q || err_now || err_q.valid)
+  `SLP_ASSERT(
+      unary_not_dropped_first,
+      res_take && desc_head.kind == DescUnary && desc_head.group == 2'd0 |-> !bin_res_i.dropped)
+  `SLP_ASSERT(block_in_idle, take_block |-> st_q == WalkIdle)
+  `SLP_ASSERT_KNOWN(req_valid_known, bin_req_valid_o)
+  `SLP_ASSERT_KNOWN(rec_valid_known, rec_valid_o)
 
 endmodule

@@ -1,46 +1,578 @@
 module slp_avc_enc
   import slp_pkg::*;
+  import slp_avc_pkg::*;
 (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic job_start_i,
-    input  slp_job_cfg_t job_cfg_i,
-    input  logic abort_i,
-    input  slp_resid_t resid_i,
-    input  logic resid_valid_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic job_start_i,
+    input slp_job_cfg_t job_cfg_i,
+    input logic abort_i,
+    input slp_resid_t resid_i,
+    input logic resid_valid_i,
     output logic resid_ready_o,
-    input  slp_rd_beat_t rin_i,
-    input  logic rin_valid_i,
+    input slp_rd_beat_t rin_i,
+    input logic rin_valid_i,
     output logic rin_ready_o,
     output slp_enc_bin_t bin_req_o,
     output logic bin_req_valid_o,
-    input  logic bin_req_ready_i,
+    input logic bin_req_ready_i,
     output logic done_valid_o,
     output logic done_cbf_o,
     output logic [SbCountW-1:0] done_sb_count_o,
-    input  slp_unit_t unit_i,
-    input  logic unit_valid_i,
+    input slp_unit_t unit_i,
+    input logic unit_valid_i,
     output logic unit_ready_o,
     output slp_nbr_req_t nbr_req_o,
-    input  logic nbr_ready_i,
-    input  logic nbr_rsp_valid_i,
-    input  logic [NbrFlagsW-1:0] nbr_rsp_i,
+    input logic nbr_ready_i,
+    input logic nbr_rsp_valid_i,
+    input logic [NbrFlagsW-1:0] nbr_rsp_i,
     output slp_err_ev_t err_o,
     output logic idle_o
 );
 
-`include "slp_assert.svh"
+  `include "slp_assert.svh"
 
-  assign resid_ready_o = '0;
-  assign rin_ready_o = '0;
-  assign bin_req_o = '0;
-  assign bin_req_valid_o = '0;
-  assign done_valid_o = '0;
-  assign done_cbf_o = '0;
-  assign done_sb_count_o = '0;
-  assign unit_ready_o = '0;
-  assign nbr_req_o = '0;
-  assign err_o = '0;
-  assign idle_o = '0;
+  localparam int unsigned StrW = 32;
+  localparam int unsigned StrCountW = 6;
+
+  typedef enum logic [3:0] {
+    EncIdle,
+    EncHeader,
+    EncLow,
+    EncHigh,
+    EncScan,
+    EncCbf,
+    EncSig,
+    EncFetch,
+    EncPrep,
+    EncPrefix,
+    EncBypass,
+    EncFail,
+    EncDrain
+  } enc_state_e;
+
+  enc_state_e st_q;
+  enc_state_e st_d;
+  slp_resid_t blk_q;
+  logic field_q;
+  idx_t last_idx_q;
+  logic cbf_q;
+  logic [SbCountW-1:0] sb_count_q;
+  logic [15:0][CoefW-1:0] coef_q;
+  logic [15:0] map_q;
+  idx_t last_sig_q;
+  logic packet_done_q;
+  logic halt_q;
+  slp_err_ev_t err_q;
+
+  // significance map position
+  idx_t pos_q;
+  logic half_q;
+
+  // coefficient being coded
+  idx_t lvl_q;
+  logic [CoefW-1:0] value_q;
+  logic [3:0] plen_q;
+  logic [3:0] ones_q;
+  logic [3:0] p_q;
+  logic [StrW-1:0] str_q;
+  logic [StrCountW-1:0] str_len_q;
+  logic [StrCountW-1:0] str_pos_q;
+  logic big_q;
+  logic [2:0] eq1_q;
+  logic [2:0] gt1_q;
+  logic [CtxW-1:0] sig_base_q;
+  logic [CtxW-1:0] last_base_q;
+  logic [CtxW-1:0] abs_base_q;
+
+  logic take_block;
+  logic take_beat;
+  logic beat_missing;
+  logic accept;
+  logic done;
+  logic err_now;
+  slp_err_e err_code;
+  logic header_bad;
+  logic [1:0] cbf_inc;
+  logic cbf_ready;
+  logic cbf_idle;
+  logic store_cbf;
+  logic [15:0] rest;
+  logic [2:0] eq1_inc;
+  logic [2:0] gt1_cap;
+  logic unused_inputs;
+  logic active_q;
+  slp_rec_hdr_t beat_hdr;
+  logic prep_big;
+  logic [3:0] prep_ones;
+  logic [3:0] prep_plen;
+  logic [StrW-1:0] prep_str;
+  logic [StrCountW-1:0] prep_len;
+  logic prep_abs1;
+  logic [1:0] sig_count;
+  logic [1:0][CtxW-1:0] sig_ctx;
+  logic [1:0] sig_value;
+  idx_t sig_pos_next;
+  logic sig_half_next;
+  logic sig_end;
+
+  // coded_block_flag contexts and units
+  slp_avc_cbf u_cbf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_start_i     (job_start_i),
+      .abort_i         (abort_i),
+      .unit_i          (unit_i),
+      .unit_valid_i    (unit_valid_i),
+      .unit_ready_o    (unit_ready_o),
+      .between_blocks_i(st_q == EncIdle && !halt_q),
+      .nbr_req_o       (nbr_req_o),
+      .nbr_ready_i     (nbr_ready_i),
+      .nbr_rsp_valid_i (nbr_rsp_valid_i),
+      .nbr_rsp_i       (nbr_rsp_i),
+      .cat_i           (blk_q.cat),
+      .blk_idx_i       (blk_q.blk_idx),
+      .c_idx_i         (blk_q.c_idx),
+      .inc_o           (cbf_inc),
+      .store_i         (store_cbf),
+      .store_cbf_i     (cbf_q),
+      .ready_o         (cbf_ready),
+      .idle_o          (cbf_idle)
+  );
+
+  // record input
+
+  assign take_block = resid_valid_i && resid_ready_o;
+  assign resid_ready_o = (st_q == EncIdle) && cbf_ready && !halt_q && !abort_i;
+
+  // the job's packet ended, or ends here without data
+  assign beat_missing = packet_done_q || (rin_i.count == '0);
+
+  assign beat_hdr = slp_rec_hdr_t'(rin_i.data);
+
+  // reserved fields, scan index and bypass flag are not checked for H.264
+  assign header_bad = (beat_hdr.magic != RecordMagic) || beat_hdr.standard ||
+      (beat_hdr.blk_tag != blk_q.blk_tag) || (beat_hdr.c_idx != blk_q.c_idx) ||
+      (beat_hdr.size_or_cat != blk_q.cat) || (beat_hdr.blk_idx != blk_q.blk_idx) ||
+      (beat_hdr.cbf ? (beat_hdr.bitmap != 64'd1 || beat_hdr.sb_count != SbCountW'(1)) :
+                      (beat_hdr.bitmap != 64'd0 || beat_hdr.sb_count != SbCountW'(0)));
+
+  // beats carrying an error response are left to the abort that follows
+  always_comb begin
+    rin_ready_o = 1'b0;
+    if (st_q == EncDrain) begin
+      rin_ready_o = !packet_done_q;
+    end else if (st_q inside {EncHeader, EncLow, EncHigh}) begin
+      rin_ready_o = !packet_done_q && !rin_i.err && !halt_q && !abort_i;
+    end
+  end
+
+  assign take_beat = rin_valid_i && rin_ready_o;
+
+  // checks
+
+  always_comb begin
+    logic any;
+    logic stray;
+    any   = 1'b0;
+    stray = 1'b0;
+    for (int k = 0; k < 16; k++) begin
+      any = any || (coef_q[k] != '0);
+      if (blk_q.cat == 3'd3 && k >= 4) begin
+        stray = stray || (coef_q[k] != '0);
+      end
+    end
+    if ((blk_q.cat == 3'd1 || blk_q.cat == 3'd4) && coef_q[0] != '0) begin
+      stray = 1'b1;
+    end
+    err_now  = 1'b0;
+    err_code = ErrNone;
+    if (st_q inside {EncHeader, EncLow, EncHigh} && rin_valid_i && !rin_i.err && !halt_q &&
+        (beat_missing || (st_q == EncHeader && header_bad))) begin
+      err_now  = 1'b1;
+      err_code = beat_missing ? ErrRecordUnderrun : ErrRecordField;
+    end else if (st_q inside {EncHeader, EncLow, EncHigh} && packet_done_q && !halt_q) begin
+      err_now  = 1'b1;
+      err_code = ErrRecordUnderrun;
+    end else if (st_q == EncScan && (!any || stray)) begin
+      err_now  = 1'b1;
+      err_code = any ? ErrRecordField : ErrRecordEmpty;
+    end
+    if (abort_i) begin
+      err_now = 1'b0;
+    end
+  end
+
+  // coefficient preparation
+
+  // UEG0 of one coefficient: prefix length, EG0 suffix and sign as a bypass string
+  always_comb begin
+    logic [CoefW-1:0] value;
+    logic [CoefW-1:0] negated;
+    logic [CoefW:0] magnitude;
+    logic [CoefW:0] abs_minus1;
+    logic [CoefW:0] suffix_plus1;
+    logic [3:0] k;
+    logic [CoefW:0] remainder;
+    value = value_q;
+    negated = ~value + 1'b1;
+    magnitude = {1'b0, value[CoefW-1] ? negated : value};
+    abs_minus1 = magnitude - 1'b1;
+    suffix_plus1 = abs_minus1 - (CoefW + 1)'(AvcPrefixMax) + 1'b1;
+    k = '0;
+    for (int b = 0; b < CoefW; b++) begin
+      if (suffix_plus1[b]) begin
+        k = 4'(b);
+      end
+    end
+    remainder = suffix_plus1 - ((CoefW + 1)'(1) << k);
+    prep_big  = (abs_minus1 >= (CoefW + 1)'(AvcPrefixMax));
+    prep_ones = prep_big ? 4'(AvcPrefixMax) : abs_minus1[3:0];
+    prep_plen = prep_big ? 4'(AvcPrefixMax) : abs_minus1[3:0] + 4'd1;
+    prep_str  = '0;
+    if (prep_big) begin
+      // k ones, a zero, k bits from the most significant, then the sign
+      for (int j = 0; j < 15; j++) begin
+        if (j < int'(k)) begin
+          prep_str[j] = 1'b1;
+          prep_str[int'(k)+1+j] = remainder[int'(k)-1-j];
+        end
+      end
+      prep_str[2*int'(k)+1] = value[CoefW-1];
+      prep_len = StrCountW'(2 * int'(k) + 2);
+    end else begin
+      prep_str[0] = value[CoefW-1];
+      prep_len = StrCountW'(1);
+    end
+    prep_abs1 = (magnitude == (CoefW + 1)'(1));
+  end
+
+  // bin requests
+
+  assign eq1_inc = (gt1_q != 3'd0) ? 3'd0 : (eq1_q >= 3'd3) ? 3'd4 : eq1_q + 3'd1;
+
+  always_comb begin
+    logic [2:0] limit;
+    limit   = (blk_q.cat == 3'd3) ? 3'd3 : 3'd4;
+    gt1_cap = (gt1_q > limit) ? limit : gt1_q;
+  end
+
+  assign rest = map_q & ((16'd1 << lvl_q) - 16'd1);
+
+  // two significance map bins per request: sig of pos, then last of pos when it is set
+  always_comb begin
+    idx_t pos;
+    logic half;
+    logic stop;
+    sig_count = 2'd0;
+    sig_ctx = '0;
+    sig_value = '0;
+    pos = pos_q;
+    half = half_q;
+    stop = 1'b0;
+    sig_pos_next = pos_q;
+    sig_half_next = half_q;
+    sig_end = 1'b0;
+    for (int n = 0; n < 2; n++) begin
+      if (!stop) begin
+        sig_count = sig_count + 2'd1;
+        if (!half) begin
+          sig_ctx[n]   = sig_base_q + CtxW'(sig_inc(blk_q.cat, pos));
+          sig_value[n] = map_q[pos];
+          if (map_q[pos]) begin
+            half = 1'b1;
+          end else if (pos + 4'd1 == last_idx_q) begin
+            stop = 1'b1;
+          end else begin
+            pos = pos + 4'd1;
+          end
+        end else begin
+          sig_ctx[n] = last_base_q + CtxW'(sig_inc(blk_q.cat, pos));
+          sig_value[n] = (pos == last_sig_q);
+          half = 1'b0;
+          if (pos == last_sig_q || pos + 4'd1 == last_idx_q) begin
+            stop = 1'b1;
+          end else begin
+            pos = pos + 4'd1;
+          end
+        end
+      end
+    end
+    sig_pos_next = pos;
+    sig_half_next = half;
+    sig_end = stop;
+  end
+
+  always_comb begin
+    logic [3:0] left;
+    bin_req_o = '0;
+    bin_req_o.kind = BinRegular;
+    bin_req_o.count = 5'd1;
+    bin_req_o.term = TermEndOfSlice;
+    bin_req_valid_o = 1'b0;
+    left = plen_q - p_q;
+    unique case (st_q)
+      EncCbf: begin
+        bin_req_valid_o = 1'b1;
+        bin_req_o.ctx[0] = CtxW'(AvcCbfOffset) + cbf_offset(blk_q.cat) + CtxW'(cbf_inc);
+        bin_req_o.ctx[1] = bin_req_o.ctx[0];
+        bin_req_o.value[0] = cbf_q;
+      end
+      EncSig: begin
+        bin_req_valid_o = 1'b1;
+        bin_req_o.count = 5'(sig_count);
+        bin_req_o.ctx = sig_ctx;
+        bin_req_o.value[1:0] = sig_value;
+        if (sig_count == 2'd1) begin
+          bin_req_o.ctx[1] = sig_ctx[0];
+        end
+      end
+      EncPrefix: begin
+        // bin 0 on its own context, bins 1 to 13 on one shared context
+        bin_req_valid_o = 1'b1;
+        bin_req_o.count = (left >= 4'd2) ? 5'd2 : 5'd1;
+        bin_req_o.ctx[0] = abs_base_q + ((p_q == 4'd0) ? CtxW'(eq1_inc) : CtxW'(5) + CtxW'(gt1_cap));
+        bin_req_o.ctx[1] = abs_base_q + CtxW'(5) + CtxW'(gt1_cap);
+        bin_req_o.value[0] = (p_q < ones_q);
+        bin_req_o.value[1] = (p_q + 4'd1 < ones_q);
+      end
+      EncBypass: begin
+        bin_req_valid_o = 1'b1;
+        bin_req_o.kind = BinBypass;
+        bin_req_o.count = ((str_len_q - str_pos_q) >= StrCountW'(4)) ? 5'd4 :
+            5'(str_len_q - str_pos_q);
+        bin_req_o.value[3:0] = 4'(str_q >> str_pos_q);
+      end
+      default: begin
+      end
+    endcase
+    if (halt_q || abort_i) begin
+      bin_req_valid_o = 1'b0;
+    end
+  end
+
+  assign accept = bin_req_valid_o && bin_req_ready_i;
+  assign store_cbf = accept && (st_q == EncCbf);
+
+  // sequencing
+
+  always_comb begin
+    st_d = st_q;
+    done = 1'b0;
+    unique case (st_q)
+      EncHeader: begin
+        if (take_beat) begin
+          st_d = beat_hdr.cbf ? EncLow : EncCbf;
+        end
+      end
+      EncLow: begin
+        if (take_beat) begin
+          st_d = EncHigh;
+        end
+      end
+      EncHigh: begin
+        if (take_beat) begin
+          st_d = EncScan;
+        end
+      end
+      EncScan:  st_d = EncCbf;
+      EncCbf: begin
+        if (accept) begin
+          st_d = cbf_q ? EncSig : EncIdle;
+          done = !cbf_q;
+        end
+      end
+      EncSig: begin
+        if (accept && sig_end) begin
+          st_d = EncFetch;
+        end
+      end
+      EncFetch: st_d = EncPrep;
+      EncPrep:  st_d = EncPrefix;
+      EncPrefix: begin
+        if (accept && (plen_q - p_q <= 4'd2)) begin
+          st_d = EncBypass;
+        end
+      end
+      EncBypass: begin
+        if (accept && (str_len_q - str_pos_q <= StrCountW'(4))) begin
+          if (rest != '0) begin
+            st_d = EncFetch;
+          end else begin
+            st_d = EncIdle;
+            done = 1'b1;
+          end
+        end
+      end
+      default: begin
+      end
+    endcase
+    if (take_block) begin
+      st_d = EncHeader;
+    end
+    if (err_now) begin
+      st_d = EncFail;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      st_q <= EncIdle;
+      blk_q <= '0;
+      field_q <= 1'b0;
+      last_idx_q <= '0;
+      cbf_q <= 1'b0;
+      sb_count_q <= '0;
+      coef_q <= '0;
+      map_q <= '0;
+      last_sig_q <= '0;
+      packet_done_q <= 1'b0;
+      halt_q <= 1'b0;
+      err_q <= '0;
+      active_q <= 1'b0;
+      pos_q <= '0;
+      half_q <= 1'b0;
+      lvl_q <= '0;
+      value_q <= '0;
+      plen_q <= '0;
+      ones_q <= '0;
+      p_q <= '0;
+      str_q <= '0;
+      str_len_q <= '0;
+      str_pos_q <= '0;
+      big_q <= 1'b0;
+      eq1_q <= '0;
+      gt1_q <= '0;
+      sig_base_q <= '0;
+      last_base_q <= '0;
+      abs_base_q <= '0;
+    end else if (job_start_i) begin
+      st_q <= EncIdle;
+      packet_done_q <= 1'b0;
+      halt_q <= 1'b0;
+      err_q <= '0;
+      active_q <= (job_cfg_i.standard == StdAvc);
+    end else begin
+      err_q <= '{valid: err_now, code: err_code};
+      st_q  <= st_d;
+
+      // an aborted job drops the rest of its record packet
+      if (abort_i || halt_q) begin
+        halt_q <= 1'b1;
+        st_q   <= (packet_done_q || !active_q) ? EncIdle : EncDrain;
+      end
+      if (take_beat && rin_i.last) begin
+        packet_done_q <= 1'b1;
+      end
+
+      if (take_block) begin
+        blk_q <= resid_i;
+        field_q <= job_cfg_i.field_pic;
+        last_idx_q <= last_index(resid_i.cat);
+        sig_base_q <= CtxW'(job_cfg_i.field_pic ? AvcSigFieldOffset : AvcSigFrameOffset) +
+            sig_offset(
+            resid_i.cat
+        );
+        last_base_q <= CtxW'(job_cfg_i.field_pic ? AvcLastFieldOffset : AvcLastFrameOffset) +
+            sig_offset(
+            resid_i.cat
+        );
+        abs_base_q <= CtxW'(AvcAbsOffset) + abs_offset(resid_i.cat);
+        coef_q <= '0;
+      end
+
+      if (take_beat) begin
+        unique case (st_q)
+          EncHeader: begin
+            cbf_q <= beat_hdr.cbf;
+            sb_count_q <= beat_hdr.sb_count;
+          end
+          EncLow:  coef_q[7:0] <= rin_i.data;
+          EncHigh: coef_q[15:8] <= rin_i.data;
+          default: begin
+          end
+        endcase
+      end
+
+      // significance map in list order
+      if (st_q == EncScan) begin
+        logic [15:0] map;
+        map = '0;
+        for (int i = 0; i < 16; i++) begin
+          if (idx_t'(i) <= last_idx_q) begin
+            map[i] = (coef_q[coef_slot(blk_q.cat, field_q, idx_t'(i))] != '0);
+          end
+        end
+        map_q <= map;
+        last_sig_q <= top_bit(map);
+        pos_q <= '0;
+        half_q <= 1'b0;
+        eq1_q <= '0;
+        gt1_q <= '0;
+      end
+
+      if (accept && st_q == EncSig) begin
+        pos_q  <= sig_pos_next;
+        half_q <= sig_half_next;
+        if (sig_end) begin
+          lvl_q <= last_sig_q;
+        end
+      end
+
+      if (st_q == EncFetch) begin
+        value_q <= coef_q[coef_slot(blk_q.cat, field_q, lvl_q)];
+      end
+
+      if (st_q == EncPrep) begin
+        plen_q <= prep_plen;
+        ones_q <= prep_ones;
+        p_q <= '0;
+        str_q <= prep_str;
+        str_len_q <= prep_len;
+        str_pos_q <= '0;
+        big_q <= !prep_abs1;
+      end
+
+      if (accept && st_q == EncPrefix) begin
+        p_q <= p_q + 4'(bin_req_o.count);
+        if (plen_q - p_q <= 4'd2) begin
+          if (big_q) begin
+            gt1_q <= (gt1_q == 3'd4) ? gt1_q : gt1_q + 3'd1;
+          end else begin
+            eq1_q <= (eq1_q == 3'd4) ? eq1_q : eq1_q + 3'd1;
+          end
+        end
+      end
+
+      if (accept && st_q == EncBypass) begin
+        str_pos_q <= str_pos_q + StrCountW'(bin_req_o.count);
+        if (str_len_q - str_pos_q <= StrCountW'(4)) begin
+          lvl_q <= top_bit(rest);
+        end
+      end
+    end
+  end
+
+  assign unused_inputs = ^{job_cfg_i, blk_q.log2_size, blk_q.scan_idx, blk_q.tq_bypass,
+                           rin_i.lo, beat_hdr.reserved48, beat_hdr.reserved31,
+                           beat_hdr.reserved19, beat_hdr.scan_idx, beat_hdr.reserved7,
+                           beat_hdr.tq_bypass};
+
+  assign done_valid_o = done && !halt_q && !abort_i;
+  assign done_cbf_o = cbf_q;
+  assign done_sb_count_o = sb_count_q;
+  assign err_o = err_q;
+  assign idle_o = (st_q == EncIdle) && cbf_idle;
+
+  // checks
+  `SLP_ASSERT(
+      req_hold,
+      bin_req_valid_o && !bin_req_ready_i && !abort_i |=> bin_req_valid_o || abort_i || halt_q)
+  `SLP_ASSERT(req_stable, bin_req_valid_o && !bin_req_ready_i && !abort_i |=> $stable(bin_req_o)
+                          || abort_i || halt_q)
+  `SLP_ASSERT(beats_in_block, take_beat |-> st_q inside {EncHeader, EncLow, EncHigh, EncDrain})
+  `SLP_ASSERT(block_in_idle, take_block |-> st_q == EncIdle)
+  `SLP_ASSERT(string_fits, st_q == EncPrep |-> prep_len <= StrCountW'(StrW))
+  `SLP_ASSERT_KNOWN(req_valid_known, bin_req_valid_o)
 
 endmodule

@@ -407,7 +407,8 @@ module slp_cabac_enc
       .hevc_bin_req_valid_i(hevc_bin_req_valid),
       .hevc_bin_req_ready_o(hevc_bin_req_ready),
       .bits_done_i         (bits_done),
-      .eng_idle_i          (eng_idle)
+      .eng_idle_i          (eng_idle),
+      .arith_idle_i        (arith_idle)
   );
 
   slp_avc_enc u_avc (

@@ -1,0 +1,203 @@
+Syntax port
+===========
+
+``slp_port_dec`` and ``slp_port_enc`` are the front end of the syntax port.
+They take the parser's requests in order, carry out the job sequencing of the
+begin and terminate requests, turn syntax bins into engine requests, queue
+residual blocks for the walk of the job's standard and answer every request
+in request order. The engine request channel is shared with the walks
+through a multiplexer in the port.
+
+Structure
+---------
+
+A request passes through four parts.
+
+1. An input queue of two entries registers the request channel, so nothing
+   at the engine depends on ``syn_req_i`` in the cycle it arrives.
+2. The issue stage takes the oldest request, checks it, and carries it out:
+   it sends its engine requests, forwards a unit, queues a residual block,
+   or completes it at once. It takes at most one request per cycle.
+3. A reorder buffer of eight entries holds one entry per owed response.
+   An entry is written when its request is issued and completed in place by
+   the engine results (decoder), the walk's done pulse (residual blocks) or
+   the end of the job (a terminate bin that ends it).
+4. The oldest completed entry moves into a response register, one per
+   cycle, which drives ``syn_rsp_o``.
+
+The residual queue holds four blocks between the issue stage and the walks.
+A block counts as open from the cycle it is queued to the walk's done pulse.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Figure
+     - Value
+   * - input queue, reorder buffer, residual queue
+     - 2, 8 and 4 entries
+   * - requests issued
+     - one per cycle; a bypass request of more than four bins issues one
+       group of four per cycle
+   * - response of a request completed at issue
+     - in the second cycle after it leaves the input queue, at the earliest
+   * - ``syn_req_ready_o`` after reset
+     - low during the port's reset and in the first cycle after it
+
+Requests
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 45 40
+
+   * - op
+     - Decoder
+     - Encoder
+   * - ``SynRegular``
+     - one ``BinRegular`` request on ``ctx_a[0]`` with ``sel`` ``SelNone``,
+       every ``next`` ``NextNone``, ``cond`` ``CondAlways``; the response
+       carries the bin in ``value[0]``
+     - ``BinRegular`` with ``count`` 1, both contexts ``ctx``, bin
+       ``value[0]``; the response echoes ``value[0]``
+   * - ``SynBypass``
+     - ``count`` 1 to 16 bins in ``BinBypass`` groups of four, bin 0 first,
+       each group committing all its bins; bin ``j`` of the request is
+       ``value[j]`` of the response
+     - the same groups, carrying ``value[4g+3:4g]`` as bins 0 to 3 of group
+       ``g``; the response echoes ``value`` masked to ``count`` bins
+   * - ``SynTerminate``
+     - one ``BinTerminate``; see Job end
+     - one ``BinTerminate`` with ``value[0]``; see Job end
+   * - ``SynRaw``
+     - one ``BinRaw`` with ``raw_count`` ``count`` (0 to 16),
+       ``raw_align`` ``align`` and ``raw_reinit`` ``reinit``; the response
+       carries the engine's ``value``
+     - one ``BinRaw`` with the same fields and ``count`` 0 to 16 (a count of
+       0 aligns or re-initializes only); the response echoes ``value``
+       masked to ``count`` bits
+   * - ``SynUnit``
+     - forwarded on ``unit_o`` in an H.264 job once the residual queue is
+       empty, answered when the walk takes it; answered at once in an H.265
+       job and not forwarded
+     - the same
+   * - ``SynResidual``
+     - queued for the walk of the job's standard; answered with ``cbf`` and
+       ``sb_count`` at the walk's done pulse
+     - the same
+   * - ``SynSnapshot``
+     - ``snapshot_o`` for one cycle once no block is open and every own
+       engine request has its result; answered at once
+     - ``snapshot_o`` once no block is open and ``eng_idle_i`` is high
+   * - ``SynAbort``
+     - ``ErrParserAbort``, answered ``RspAborted``
+     - the same
+
+An engine request of the port itself is issued only when no residual block
+is open. In the decoder, the walk's requests are granted only while a block
+is open and no result of an own request is outstanding, and own requests are
+issued only when no result of a walk request is outstanding. Results return
+in order, so each requester can take every result that arrives while it has
+requests outstanding as its own. A walk must therefore pulse its done only
+after the results of all of its requests, including dropped ones, have
+arrived.
+
+Checks
+------
+
+A request is rejected with ``ErrRequest`` and answered ``RspAborted`` in
+these cases. The job then fails as after any error.
+
+* A residual request outside the field ranges of its standard (H.264:
+  ``cat`` above 4, ``c_idx`` 0 or 3 for categories 3 and 4, ``blk_idx``
+  above 3 for category 4; H.265: ``log2_size`` outside 2 to 5, ``c_idx``
+  3, ``scan_idx`` 3).
+* An H.264 residual request before the first unit request of the job.
+* A bypass request with ``count`` 0 or above 16, a raw request with
+  ``count`` above 16, or a terminate request with ``term`` 3.
+* A begin request while a job runs. That job fails, and the begin is then
+  handled as usual once the job has ended.
+
+A rejected residual request waits until the residual queue is empty, so
+that ``blocks_o`` names it. ``ErrTermValue`` is described under Job end. The
+port reports each error once, as a one-cycle ``err_o``.
+
+Job start
+---------
+
+A begin request waits until ``head_valid_i`` is high and no job of the port
+is running or ending, and not in the cycle in which ``job_end_o`` is high.
+The tags are then compared. On a match ``begin_o`` is high in the next cycle,
+and the begin is answered ``RspOk`` when ``job_start_i`` arrives. Requests
+after the begin wait until then. On a mismatch the begin is answered
+``RspAborted`` and the head job is left alone. Without a running job every
+other request is answered ``RspAborted`` at once.
+
+Job end
+-------
+
+A terminate request of kind ``TermEndOfSlice`` or ``TermMustEnd`` ends the
+job when its bin is 1.
+
+* Decoder. The port issues nothing after such a terminate request until its
+  result has arrived. A 1 pulses ``trail_check_o``. When ``trail_done_i``
+  arrives without ``abort_i``, ``job_end_o`` is high in the next cycle and
+  the terminate is answered ``RspEnded`` with ``value`` 1. A ``TermMustEnd``
+  bin of 0 is ``ErrTermValue``.
+* Encoder. A terminate request of an end kind with ``value[0]`` 1 ends the
+  job once the engine has taken it. When ``bits_done_i`` arrives without
+  ``abort_i``, ``job_end_o`` is high in the next cycle and the terminate is
+  answered ``RspEnded``. A ``TermMustEnd`` request with ``value[0]`` 0 is
+  ``ErrTermValue`` and is not sent to the engine.
+
+Requests that arrive after the ending terminate are answered ``RspAborted``,
+and a begin waits for ``job_end_o``.
+
+Errors and abort
+----------------
+
+When ``abort_i`` rises while a job runs or ends, or the port reports an
+error of its own, every owed response of the job is completed as
+``RspAborted``, the residual queue is emptied and nothing more is issued for
+the job. Every later request up to the next begin is answered
+``RspAborted``. ``job_end_o`` is high for one cycle once ``abort_i`` has been
+high for at least one cycle and ``eng_idle_i`` is high. ``abort_i`` is ignored
+outside a running job.
+
+Soft reset
+----------
+
+While ``drain_i`` is high the port issues nothing, completes every owed
+response as ``RspAborted``, and takes and answers every new request the
+same way. Responses already completed before ``drain_i`` keep their status.
+
+Outputs for the job unit
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Output
+     - Meaning
+   * - ``idle_o``
+     - no response is owed: the input queue, the reorder buffer and the
+       response register are empty
+   * - ``wait_o``
+     - a job runs and the port waits on the parser: a response is held by
+       ``syn_rsp_ready_i`` low, or no request is queued and no response is
+       owed
+   * - ``blocks_o``
+     - residual requests of the job taken by the walk, plus one rejected
+       with ``ErrRequest``; cleared by ``job_start_i``
+
+Verification
+------------
+
+The unit test ``dv/unit/port`` runs both variants against a behavioral
+engine, walk, job sequencer and error unit, with random backpressure on
+every channel and random result latency. It covers clean jobs of both
+standards, mismatched begins, parser aborts, rejected residual requests,
+``TermMustEnd`` of 0, host aborts at random times, walk errors, trailing
+errors, early begins, a drain with requests in flight and a reset followed
+by requests. Expected responses come from the test's own job scripts.

@@ -93,8 +93,11 @@ reset with it because outstanding transactions are abandoned. While
 ``rst_ni`` is low and for two clock cycles after it rises, ``pready_o``,
 ``axi_arvalid_o``, ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_rready_o``,
 ``axi_bready_o``, ``syn_req_ready_o``, ``syn_rsp_valid_o`` and ``irq_o`` are
-low. In the first cycle in which ``pready_o`` can be high, an APB access
-completes normally and a syntax request is accepted.
+low. An APB access in the first cycle in which ``pready_o`` is high
+completes normally. The syntax port sits behind a second synchronizer stage
+pair and raises ``syn_req_ready_o`` two to three cycles after ``pready_o``; a
+request presented earlier is accepted in the first cycle in which
+``syn_req_ready_o`` is high.
 
 A soft reset (``CTRL.SOFT_RESET``) resets the engine without the
 interconnect. The engine first drains the bus: it issues no new burst, sends
@@ -525,7 +528,17 @@ that its operation does not use are ignored.
      - same
 
 Without a running job, every request other than a begin is answered
-``RspAborted``. After an error the rest of the job's requests are answered
+``RspAborted``. A begin that arrives while a job runs ends that job with
+``ErrRequest`` (the parser has moved on, so the job could never finish) and
+is then handled as a begin. A request with a field outside its range
+(``SynBypass`` count 0 or above 16, ``SynRaw`` count above 16, terminate kind
+3, an operation code above 8, or an H.264 residual request before the job's
+first unit request) ends the job with ``ErrRequest``. In the encoder a
+``TermMustEnd`` request with value 0 is ``ErrTermValue`` and nothing is
+coded. ``RspEnded`` is sent after the trailing check (decoder) or after the
+last byte beat has been handed to the write stream (encoder). Records left
+unread in the encoder's input stream when the job ends are discarded without
+an error. After an error the rest of the job's requests are answered
 ``RspAborted`` until the next begin. Residual requests queue inside the
 engine, so the parser may send the next one before the previous response
 arrives. A syntax bin request is carried out only after every earlier

@@ -116,6 +116,10 @@ same script and ignores them, so one script drives both directions.
      - encoder output capacity in bytes, 0 for none
    * - ``record_capacity``
      - decoder record capacity in bytes, 0 for none
+   * - ``cut_code``
+     - what ends the job where its script stops: ``ErrRequest`` (the next
+       job's begin arrives), ``ErrHostAbort`` (``CTRL.ABORT``) or
+       ``ErrNone`` (the job keeps waiting)
    * - ``items``
      - the requests in port order
 
@@ -146,10 +150,19 @@ same script and ignores them, so one script drives both directions.
 script's blocks, and ``copy()`` a deep copy. ``blank(op)`` gives a request
 with only ``op`` and ``tag`` set, for hand-made requests.
 
-A script must end with a terminate bin of 1 of an end kind. A script that
-stops while the job still runs leaves ``unfinished`` set in the result. The
-engine would then wait on the syntax port, which the watchdog does not
-count, so corruption campaigns must end their scripts with ``TermMustEnd``.
+A script normally ends with a terminate bin of 1 of an end kind. A script
+that stops while the job still runs, or before its begin, leaves
+``unfinished`` set in the result. The engine would then wait on the syntax
+port, which the watchdog does not count, so corruption campaigns must end
+their scripts with ``TermMustEnd``.
+
+``cut_code`` describes what a test does after such a script. With
+``ErrRequest`` the running job ends at the end of its script, as it does when
+the begin of the next job arrives, and ``err_item`` is the number of
+requests. The next job's begin belongs at the head of that job's own
+script. With ``ErrHostAbort`` a running job ends the same way, and a job
+that never received its begin is retired as ``NotRun``, which is how a
+test expresses ``CTRL.ABORT`` on a ready head job.
 
 Blocks
 ------
@@ -205,16 +218,31 @@ return an ``slp_result``.
      - encoder direction on a given record stream, for record errors
    * - ``decode(job, bytes)``
      - decoder direction on escaped slice bytes
+   * - ``retire(job, encoder, code, bank_loaded)``
+     - a job that completes ``NotRun`` for a reason the model cannot see:
+       ``CTRL.ABORT`` while it waits for its begin (``ErrHostAbort``, the
+       default), a read error or invalid tables
    * - ``reset()``
      - forgets both snapshots, as a reset of the engine does
    * - ``keep_trace``
      - when set, results carry every bin in ``bin_trace``
 
-The encoder and the decoder each keep their own snapshot. A snapshot serves
-only the next job of the same direction, and only when that job ends without
-error. A job whose descriptor fails its checks or whose snapshot is missing
-is not run (``not_run``), and every request of its script is answered
-``RspAborted``.
+A job whose descriptor fails its checks or whose snapshot is missing is not
+run (``not_run``), and every request of its script is answered
+``RspAborted``. The same holds for a retired job.
+
+The encoder and the decoder each keep their own snapshot, and a snapshot
+serves the next job of the same direction. A job counts as the next one
+when its begin is accepted, so a ``NotRun`` job in between leaves the
+snapshot to the job after it. The exception is a ``NotRun`` job that selects
+the table image and whose initial states were read into the idle bank,
+because they replace the snapshot. ``retire`` assumes that they were, except
+for ``ErrDesc``, and ``bank_loaded`` set to 0 tells it otherwise (a read
+error on the descriptor). Validity is settled when the taking job ends on
+the syntax port. Only a job that ends at a terminate bin of 1 of an end kind
+without an error leaves a valid snapshot. An encoder overflow is not such
+an error, because the job runs to its end. A job whose script stops early,
+whose trailing check fails or that is cut by ``cut_code`` leaves none.
 
 .. list-table:: ``slp_result`` fields
    :header-rows: 1
@@ -227,10 +255,11 @@ is not run (``not_run``), and every request of its script is answered
        index of the request that raised it and of the block (-1 for none)
    * - ``not_run``, ``overflow``, ``bytes_needed``, ``unfinished``
      - completion flags; ``unfinished`` is set when the script ends while
-       the job runs
+       the job waits for its begin or runs
    * - ``bytes``
-     - encoder: the escaped slice bytes (cut at the capacity on overflow);
-       decoder: its input
+     - encoder: the escaped slice bytes, cut at the capacity on overflow
+       (after an error, every byte coded before it with the last one padded
+       with zeros); decoder: its input
    * - ``stream_bytes``, ``record_bytes``
      - words 2 and 3 of the completion record
    * - ``rsp``
@@ -244,12 +273,14 @@ is not run (``not_run``), and every request of its script is answered
      - context bank at the start, after every completed block, and at the
        end
    * - ``snapshot_valid``, ``snapshot``
-     - the snapshot the job leaves
+     - the snapshot the job leaves; ``snapshot_valid`` is 0 when the job
+       leaves none
    * - ``bin_trace``
      - every bin as ``slp_bin_t`` (kind, context, value)
 
 ``stats()`` and ``cmpl(tag)`` pack the counts as ``slp_job_stats_t`` and as
-the completion record without the cycle count.
+the completion record without the cycle count. Terminate bins and blocks
+saturate at 65535 there, while the result fields keep the full counts.
 
 Responses
 ~~~~~~~~~
@@ -261,8 +292,25 @@ with the first bit most significant, and a residual request returns
 ``cbf`` and ``sb_count`` (always ``cbf`` 1 in H.265). A terminate bin of 1 of
 an end kind returns ``RspEnded``. The request that raises an error and every
 later one return ``RspAborted``, except ``SynAbort`` itself, which returns
-``RspOk``. Requests before the begin that matches the job's tag, or after the
-job has ended, return ``RspAborted`` and do not affect the job.
+``RspOk``. A decoder terminate that fails the trailing check returns
+``RspAborted`` with value 1. Requests before the begin that matches the
+job's tag, or after the job has ended, return ``RspAborted`` and do not
+affect the job.
+
+In a running job these requests end the job with ``ErrRequest``:
+
+* a begin, whatever its tag, which is then handled as a begin and returns
+  ``RspAborted`` because no other job of the script can match it;
+* ``SynBypass`` with a count of 0 or above 16, or ``SynRaw`` above 16;
+* ``SynTerminate`` of kind 3;
+* an operation code above 8 (the response echoes it);
+* an H.264 residual request before the job's first unit request, or one
+  with fields outside their ranges (both count as a block).
+
+The encoder answers a ``TermMustEnd`` request of value 0 with
+``ErrTermValue`` and codes nothing for it, while the decoder counts the
+terminate bin that it decoded as 0. Records left in the encoder's input
+after the job ends are ignored.
 
 Positions and counts
 ~~~~~~~~~~~~~~~~~~~~
@@ -273,7 +321,15 @@ bits are consumed, so an initial offset of 510 or more reports 2. A trailing
 error reports the bytes up to and including the first offending one. A job
 that ends cleanly consumes the whole slice length, because the trailing
 check reads to its end. In the encoder ``err_pos`` is the number of escaped
-bytes produced before the error, and the capacity on overflow.
+bytes completed before the error, and the capacity on overflow.
+``stream_bytes`` of a failed encoder job equals ``err_pos``, because the
+engine drops the bits it holds when the job ends.
+
+An encoder job overflows when the bytes it produces, or for a failed job
+the bytes completed before the error, exceed ``slice_capacity``. Without an
+error the result is ``ErrStreamOverflow`` with ``bytes_needed`` in word 2.
+When an error ends an overflowed job, ``err`` is that error, ``overflow``
+stays set and word 2 is ``stream_bytes``, the bytes counted up to the error.
 
 ``block_count`` counts every residual request carried out, including the
 one in which an error occurred, so that block's index is
@@ -288,9 +344,12 @@ Decoder checks
 
 After every renormalization and at every initialization the decoder
 requires a range of 256 to 510 and an offset below it (``ErrArithRange``).
-Reading past the slice data is ``ErrSliceUnderrun``. After an ending
-terminate bin the bits up to the byte boundary and every later byte, after
-emulation-prevention removal, must be 0 (``ErrTrailing``).
+Reading past the slice data is ``ErrSliceUnderrun``. After a terminate bin
+of 1 of an end kind the last bit that the decoder read is the
+rbsp_stop_one_bit and must be 1. The bits after it up to the byte boundary
+and every later byte, after emulation-prevention removal, must be 0. The
+first offending byte gives ``err_pos`` of the ``ErrTrailing``, and a stop bit
+of 0 points at the byte that holds it.
 
 The prefix limits follow from the 16-bit coefficient range. An H.264 level
 of magnitude 32768 has coeff_abs_level_minus1 32767 and a UEG0 suffix of
@@ -386,8 +445,36 @@ Self-test
 ``dv/model/model_selftest.sv`` checks the model against the thesis rows and
 the standards' formulas, round-trips random jobs of both standards through
 the encoder and the decoder, and runs the corner blocks, the prefix limits,
-damaged slices, request errors and snapshots. It takes ``+seed=N`` (1) and
-``+jobs=N`` (200) and ends with a line ``N passed, N failed``.
+damaged slices, request errors and snapshots. It also covers these rules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Task
+     - Checks
+   * - ``trailing_checks``
+     - a cleared stop bit is ``ErrTrailing`` at its byte with the terminate
+       answered ``RspAborted``, and zero words are judged after
+       emulation-prevention removal
+   * - ``request_checks``
+     - every out-of-range request and a begin inside a job end it with
+       ``ErrRequest`` in both directions and are ignored before the begin,
+       the largest legal counts, the H.264 unit rule, and ``cut_code``
+   * - ``encoder_checks``
+     - a must-end terminate of 0, unread records, overflow alone and
+       followed by a parser abort, and saturation of word 6 on a job of
+       65,540 blocks
+   * - ``retire_checks``
+     - ``CTRL.ABORT`` on a ready head job through ``retire`` and through a
+       script without its begin
+   * - ``snapshot_sequence_checks``
+     - ``NotRun`` jobs in between, retired table-image jobs, the last of
+       several snapshots, errors after a snapshot, stopped and cut scripts,
+       and an overflowed snapshot source
+
+It takes ``+seed=N`` (1) and ``+jobs=N`` (200) and ends with a line
+``N passed, N failed``.
 
 .. code-block:: sh
 

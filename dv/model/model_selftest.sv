@@ -16,6 +16,14 @@ module model_selftest;
     end
   endfunction
 
+  // a lone inter macroblock at the picture's left edge with every luma 8x8 coded
+  function automatic slp_unit_t lone_unit();
+    slp_unit_t unit;
+    unit = '0;
+    unit.cbp = 6'd15;
+    return unit;
+  endfunction
+
   // bins of a trace from a trace as a string
   function automatic string trace_bins(slp_bin_t trace[$], int first, int count);
     string text;
@@ -70,6 +78,7 @@ module model_selftest;
     foreach (coef[i]) blk.coef[i] = coef[i];
     job = new(StdAvc, 0, ThesisInitQp, 7);
     job.add_begin();
+    job.add_unit(lone_unit());
     job.add_residual(blk);
     job.add_terminate(TermMustEnd, 1);
     model = new();
@@ -327,6 +336,7 @@ module model_selftest;
       job = new(slp_std_e'(s), 0, 30, 2);
       job.sign_hiding = (s == 1);
       job.add_begin();
+      if (s == 0) job.add_unit(lone_unit());
       job.add_residual(gen.corner_longest_escape(slp_std_e'(s)));
       job.add_terminate(TermMustEnd, 1);
       round_trip(model, model, job, $sformatf("longest escape, standard %0d", s));
@@ -424,6 +434,7 @@ module model_selftest;
       enc = model.encode(hand);
       script = new(StdAvc, 0, 22, 6);
       script.add_begin();
+      script.add_unit(lone_unit());
       script.add_residual(slp_block::avc(2, 0));
       script.add_terminate(TermMustEnd, 1);
       dec = model.decode(script, enc.bytes);
@@ -553,9 +564,10 @@ module model_selftest;
         "begin tag mismatch");
     job = new(StdAvc, 0, 26, 13);
     job.add_begin();
+    job.add_unit(lone_unit());
     job.add_residual(slp_block::avc(4, 5, 1));
     dec = model.decode(job, enc.bytes);
-    check(dec.err == ErrRequest && dec.rsp[1].status == RspAborted, "bad residual request");
+    check(dec.err == ErrRequest && dec.rsp[2].status == RspAborted, "bad residual request");
     job = new(StdHevc, 0, 26, 11);
     job.add_begin();
     job.add_abort(ErrParserAbort);
@@ -593,6 +605,447 @@ module model_selftest;
     check(dec.err == ErrSnapshotInvalid && dec.not_run, "decoder refuses a missing snapshot");
   endtask
 
+
+  // an H.265 job with a snapshot just before its final terminate
+  function automatic slp_job snapshot_source(slp_gen gen, int unsigned tag);
+    slp_job job;
+    slp_item item;
+    job = gen.hevc_job(tag);
+    item = new(job.blank(SynSnapshot));
+    job.items.insert(job.items.size() - 1, item);
+    return job;
+  endfunction
+
+  function automatic slp_job snapshot_user(slp_gen gen, int unsigned tag);
+    slp_job job;
+    job = gen.hevc_job(tag);
+    job.init_snapshot = 1;
+    foreach (job.items[i]) if (job.items[i].req.op == SynSnapshot) job.items[i].req.op = SynUnit;
+    return job;
+  endfunction
+
+  // which jobs leave a snapshot, and which job it serves
+  task automatic snapshot_sequence_checks();
+    slp_gen gen;
+    slp_model enc_model;
+    slp_model dec_model;
+    slp_job source;
+    slp_job between;
+    slp_job user;
+    slp_result enc;
+    slp_result dec;
+    slp_result used_enc;
+    slp_result used_dec;
+    byte unsigned bytes[$];
+    slp_item item;
+
+    gen = new(seed + 7);
+    enc_model = new();
+    dec_model = new();
+
+    // a job refused by its descriptor check in between counts as following
+    source = snapshot_source(gen, 70);
+    enc = enc_model.encode(source);
+    dec = dec_model.decode(source, enc.bytes);
+    check(enc.ok() && dec.ok() && enc.snapshot_valid && dec.snapshot_valid, "snapshot source runs");
+    between = gen.hevc_job(71);
+    between.init_type = 3;
+    check(enc_model.encode(between).err == ErrDesc
+          && dec_model.decode(between, enc.bytes).err == ErrDesc, "descriptor failure in between");
+    user = snapshot_user(gen, 72);
+    used_enc = enc_model.encode(user);
+    used_dec = dec_model.decode(user, used_enc.bytes);
+    check(used_enc.ok() && used_dec.ok() && used_enc.ctx_init == enc.snapshot
+          && used_dec.ctx_init == dec.snapshot && used_enc.ctx_init == used_dec.ctx_init,
+          "snapshot crosses a NotRun job");
+
+    // a retired snapshot job in between leaves the snapshot where it was
+    source = snapshot_source(gen, 73);
+    enc = enc_model.encode(source);
+    between = snapshot_user(gen, 74);
+    void'(enc_model.retire(between, 1));
+    between = snapshot_user(gen, 75);
+    between.items[0].req.tag = 16'd0;
+    between.cut_code = ErrHostAbort;
+    check(enc_model.encode(between).not_run, "snapshot job aborted before its begin");
+    used_enc = enc_model.encode(snapshot_user(gen, 76));
+    check(used_enc.ok() && used_enc.ctx_init == enc.snapshot, "snapshot crosses retired snapshot jobs");
+
+    // a table-image job that was prepared before it was retired overwrote the snapshot
+    source = snapshot_source(gen, 77);
+    enc = enc_model.encode(source);
+    void'(enc_model.retire(gen.hevc_job(78), 1, ErrTablesInvalid));
+    used_enc = enc_model.encode(snapshot_user(gen, 79));
+    check(used_enc.err == ErrSnapshotInvalid && used_enc.not_run, "prepared table job overwrites");
+    source = snapshot_source(gen, 80);
+    enc = enc_model.encode(source);
+    void'(enc_model.retire(gen.hevc_job(81), 1, ErrAxiRead, 0));
+    used_enc = enc_model.encode(snapshot_user(gen, 82));
+    check(used_enc.ok(), "a table job lost with its descriptor read leaves the snapshot");
+
+    // the last of several snapshot requests counts
+    source = snapshot_source(gen, 83);
+    item = new(source.blank(SynSnapshot));
+    source.items.insert(2, item);
+    enc = enc_model.encode(source);
+    used_enc = enc_model.encode(snapshot_user(gen, 84));
+    check(used_enc.ok() && used_enc.ctx_init == enc.ctx_final, "last snapshot request counts");
+
+    // a run that ends with an error leaves none, also after the terminate
+    source = snapshot_source(gen, 85);
+    enc = enc_model.encode(source);
+    bytes = enc.bytes;
+    bytes.push_back(8'h01);
+    dec = dec_model.decode(source, bytes);
+    check(dec.err == ErrTrailing && !dec.snapshot_valid, "trailing error drops the snapshot");
+    user = snapshot_user(gen, 86);
+    used_enc = enc_model.encode(user);
+    check(used_enc.ok() && dec_model.decode(user, used_enc.bytes).err == ErrSnapshotInvalid,
+          "snapshot user after a trailing error");
+
+    source = snapshot_source(gen, 87);
+    item = new(source.blank(SynAbort));
+    source.items.insert(source.items.size() - 1, item);
+    enc = enc_model.encode(source);
+    check(enc.err == ErrParserAbort && !enc.snapshot_valid, "parser abort after a snapshot");
+    check(enc_model.encode(snapshot_user(gen, 88)).err == ErrSnapshotInvalid,
+          "snapshot user after an aborted job");
+
+    // jobs that never end on the syntax port leave none either
+    for (int c = 0; c < 3; c++) begin
+      source = snapshot_source(gen, 89 + c);
+      void'(source.items.pop_back());
+      source.cut_code = (c == 0) ? ErrNone : (c == 1) ? ErrRequest : ErrHostAbort;
+      enc = enc_model.encode(source);
+      check(!enc.snapshot_valid && enc_model.encode(snapshot_user(gen, 92 + c)).err
+            == ErrSnapshotInvalid, $sformatf("stopped snapshot source, cut %0d", c));
+    end
+
+    // an overflow does not end the run with an error, so its snapshot stays
+    source = snapshot_source(gen, 95);
+    source.slice_capacity = 1;
+    enc = enc_model.encode(source);
+    check(enc.err == ErrStreamOverflow && enc.snapshot_valid, "overflowed job keeps its snapshot");
+    used_enc = enc_model.encode(snapshot_user(gen, 96));
+    check(used_enc.ok() && used_enc.ctx_init == enc.snapshot, "snapshot after an overflow");
+  endtask
+
+  // the stop bit must be the last bit the decoder reads, and zero words count after removal
+  task automatic trailing_checks();
+    slp_gen gen;
+    slp_model model;
+    slp_job job;
+    slp_result enc;
+    slp_result dec;
+    byte unsigned rbsp[$];
+    byte unsigned bytes[$];
+    int unsigned index[$];
+    int unsigned stop_byte;
+    int unsigned last;
+    int unsigned stop_errors;
+    bit details;
+
+    gen = new(seed + 4);
+    gen.must_end_percent = 100;
+    model = new();
+    stop_errors = 0;
+    details = 1;
+    for (int unsigned n = 0; n < 40; n++) begin
+      job = gen.random_job(n);
+      enc = model.encode(job);
+      if (!enc.ok()) continue;
+
+      // clear the last 1 bit of the slice data
+      ep_remove(enc.bytes, job.zero_prefix, rbsp, index);
+      stop_byte = rbsp.size() - 1;
+      rbsp[stop_byte] = rbsp[stop_byte] & (rbsp[stop_byte] - 8'd1);
+      ep_insert(rbsp, job.zero_prefix, bytes);
+      ep_remove(bytes, job.zero_prefix, rbsp, index);
+      dec = model.decode(job, bytes);
+      check(!dec.ok(), $sformatf("stop bit 0 flagged, job %0d", n));
+      if (dec.err != ErrTrailing) continue;
+      stop_errors++;
+      last = job.items.size() - 1;
+      if (dec.err_item != int'(last) || dec.rsp[last].status != RspAborted
+          || dec.rsp[last].value[0] != 1 || dec.err_pos != index[stop_byte] + 1)
+        details = 0;
+    end
+    $display("stop bit cleared: %0d of 40 jobs end in ErrTrailing", stop_errors);
+    check(stop_errors >= 5, "a terminate of 1 over a stop bit of 0 is ErrTrailing");
+    check(details, "stop bit error answers the terminate aborted and points at its byte");
+
+    // zero words are judged after emulation-prevention removal
+    job = gen.hevc_job(40);
+    enc = model.encode(job);
+    bytes = enc.bytes;
+    bytes.push_back(8'h00);
+    bytes.push_back(8'h00);
+    bytes.push_back(8'h03);
+    bytes.push_back(8'h01);
+    dec = model.decode(job, bytes);
+    check(dec.err == ErrTrailing && dec.err_pos == bytes.size(), "0x01 after an escape is trailing");
+    void'(bytes.pop_back());
+    bytes.push_back(8'h00);
+    bytes.push_back(8'h00);
+    bytes.push_back(8'h03);
+    dec = model.decode(job, bytes);
+    check(dec.ok() && dec.stream_bytes == bytes.size(), "escaped zero words accepted");
+  endtask
+
+  // requests with fields out of range, a begin inside a job, and scripts that stop early
+  task automatic request_checks();
+    slp_model model;
+    slp_job base;
+    slp_job job;
+    slp_result enc;
+    slp_result dec;
+    slp_syn_req_t bad[$];
+    slp_syn_req_t req;
+    slp_item item;
+    string name;
+    bit later_aborted;
+
+    model = new();
+    base = new(StdHevc, 0, 26, 30);
+    base.add_begin();
+    base.add_regular(HevcSplitCu, 1);
+    base.add_bypass(4, 5);
+    base.add_regular(HevcSplitCu + 1, 0);
+    base.add_terminate(TermMustEnd, 1);
+    enc = model.encode(base);
+    check(enc.ok(), "request base job encodes");
+
+    req = base.blank(SynBypass);
+    req.count = 5'd0;
+    bad.push_back(req);
+    req.count = 5'd17;
+    bad.push_back(req);
+    req.count = 5'd31;
+    bad.push_back(req);
+    req = base.blank(SynRaw);
+    req.count = 5'd17;
+    bad.push_back(req);
+    req = base.blank(SynTerminate);
+    req.term = slp_term_e'(2'd3);
+    req.value = 16'd1;
+    bad.push_back(req);
+    req = base.blank(slp_syn_op_e'(4'd9));
+    bad.push_back(req);
+    req = base.blank(slp_syn_op_e'(4'd15));
+    bad.push_back(req);
+    req = base.blank(SynBegin);
+    bad.push_back(req);
+    req.tag = 16'd31;
+    bad.push_back(req);
+
+    foreach (bad[b]) begin
+      name = $sformatf("bad request %0d (op %0d count %0d)", b, bad[b].op, bad[b].count);
+
+      // inside the job: ErrRequest at the request, everything after it aborted
+      job = base.copy();
+      item = new(bad[b]);
+      job.items.insert(2, item);
+      for (int d = 0; d < 2; d++) begin
+        dec = (d == 0) ? model.decode(job, enc.bytes) : model.encode(job);
+        later_aborted = 1;
+        for (int i = 2; i < dec.rsp.size(); i++) if (dec.rsp[i].status != RspAborted) later_aborted = 0;
+        check(dec.err == ErrRequest && dec.err_item == 2 && dec.rsp[1].status == RspOk
+              && dec.rsp[2].op == bad[b].op && dec.rsp.size() == job.items.size() && later_aborted,
+              $sformatf("%s in a job, direction %0d (%s)", name, d, dec.err.name()));
+      end
+
+      // before the begin: aborted, and the job is not touched
+      if (bad[b].op == SynBegin && 32'(bad[b].tag) == base.tag) continue;
+      job = base.copy();
+      item = new(bad[b]);
+      job.items.push_front(item);
+      dec = model.decode(job, enc.bytes);
+      check(dec.ok() && dec.rsp[0].status == RspAborted && dec.rsp[1].status == RspOk,
+            $sformatf("%s before the begin", name));
+    end
+
+    // the largest legal counts
+    job = new(StdHevc, 0, 26, 32);
+    job.add_begin();
+    job.add_bypass(16, 32'hA5C3);
+    job.add_terminate(TermPcm, 1);
+    job.add_raw(16, 32'h8001, 1, 0);
+    job.add_raw(0, 0, 0, 1);
+    job.add_terminate(TermMustEnd, 1);
+    round_trip(model, model, job, "bypass and raw counts of 16, raw count 0");
+
+    // H.264 residual requests need a unit request first, H.265 ones do not
+    job = new(StdAvc, 0, 26, 33);
+    job.add_begin();
+    job.add_residual(slp_block::avc(2, 0));
+    job.add_unit(lone_unit());
+    job.add_terminate(TermMustEnd, 1);
+    dec = model.encode(job);
+    check(dec.err == ErrRequest && dec.err_item == 1 && dec.block_count == 1 && dec.err_block == 0,
+          "H.264 residual before the first unit request");
+    job = new(StdHevc, 0, 26, 34);
+    job.add_begin();
+    job.add_residual(slp_block::hevc(2));
+    job.items[1].blk.coef[0] = 3;
+    job.add_terminate(TermMustEnd, 1);
+    round_trip(model, model, job, "H.265 residual without unit requests");
+
+    // a script that stops while the job runs
+    job = base.copy();
+    void'(job.items.pop_back());
+    dec = model.decode(job, enc.bytes);
+    check(dec.ok() && dec.unfinished, "a stopped script leaves the job waiting");
+    job.cut_code = ErrRequest;
+    dec = model.decode(job, enc.bytes);
+    check(dec.err == ErrRequest && !dec.unfinished && !dec.not_run
+          && dec.err_item == job.items.size() && dec.err_pos != 0,
+          "the next job's begin ends a stopped job");
+    job.cut_code = ErrHostAbort;
+    dec = model.encode(job);
+    check(dec.err == ErrHostAbort && !dec.not_run && dec.regular_bins == 2,
+          "a host abort ends a running job");
+  endtask
+
+  // encoder terminates, unread records, overflow with a later error, saturated counts
+  task automatic encoder_checks();
+    slp_gen gen;
+    slp_model model;
+    slp_job job;
+    slp_job capped;
+    slp_result full;
+    slp_result res;
+    slp_result stop;
+    // only the fields under test are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    slp_cmpl_t cmpl;
+    slp_job_stats_t stats;
+    /* verilator lint_on UNUSEDSIGNAL */
+    slp_beat_t beats[$];
+    slp_beat_t extra[$];
+    slp_item item;
+    bit kinds_ok;
+    bit same;
+    int unsigned cut;
+
+    gen = new(seed + 5);
+    model = new();
+    model.keep_trace = 1;
+
+    // a must-end terminate of 0 codes nothing
+    job = new(StdHevc, 0, 26, 50);
+    job.add_begin();
+    job.add_regular(HevcSplitCu, 1);
+    job.add_terminate(TermMustEnd, 0);
+    job.add_terminate(TermMustEnd, 1);
+    res = model.encode(job);
+    kinds_ok = 1;
+    foreach (res.bin_trace[i]) if (res.bin_trace[i].kind == BinTerminate) kinds_ok = 0;
+    check(res.err == ErrTermValue && res.err_item == 2 && res.term_bins == 0 && kinds_ok
+          && res.rsp[2].status == RspAborted && res.rsp[3].status == RspAborted,
+          "encoder must-end terminate of 0");
+
+    // records past the last residual request are dropped without an error
+    job = gen.hevc_job(51);
+    full = model.encode(job);
+    job.records(beats);
+    gen.hevc_job(52).records(extra);
+    foreach (extra[i]) beats.push_back(extra[i]);
+    res = model.encode_records(job, beats);
+    check(res.ok() && full.ok() && res.bytes == full.bytes && res.record_bytes == full.record_bytes,
+          "unread records discarded");
+
+    // overflow: the job runs on, and a later error takes the code
+    model.keep_trace = 0;
+    job = gen.hevc_throughput_job(6, 53);
+    full = model.encode(job);
+    capped = job.copy();
+    capped.slice_capacity = full.stream_bytes / 3;
+    res = model.encode(capped);
+    cmpl = res.cmpl(capped.tag);
+    same = (res.rsp.size() == full.rsp.size());
+    foreach (res.rsp[i]) if (res.rsp[i] != full.rsp[i]) same = 0;
+    check(res.err == ErrStreamOverflow && res.overflow && cmpl.stream_bytes == full.stream_bytes
+          && cmpl.err_pos == capped.slice_capacity && res.bytes.size() == capped.slice_capacity
+          && cmpl.flags[CmplFlagOverflow] && cmpl.flags[CmplFlagError], "plain overflow");
+    check(same && res.regular_bins == full.regular_bins, "an overflowed job is not aborted");
+
+    cut = 0;
+    foreach (job.items[i]) if (job.items[i].req.op == SynResidual) cut = i + 1;
+    item = new(job.blank(SynAbort));
+    item.req.abort_code = ErrParserAbort;
+    job.items.insert(cut, item);
+    stop = model.encode(job);
+    check(stop.err == ErrParserAbort && !stop.overflow && stop.stream_bytes == stop.err_pos
+          && stop.err_pos > capped.slice_capacity, "abort without a capacity");
+    capped = job.copy();
+    capped.slice_capacity = full.stream_bytes / 3;
+    res = model.encode(capped);
+    cmpl = res.cmpl(capped.tag);
+    check(res.err == ErrParserAbort && res.overflow && cmpl.code == ErrParserAbort
+          && cmpl.flags[CmplFlagOverflow] && cmpl.flags[CmplFlagError]
+          && cmpl.stream_bytes == stop.err_pos && cmpl.err_pos == stop.err_pos
+          && res.bytes.size() == capped.slice_capacity, "overflow, then a parser abort");
+    capped.slice_capacity = stop.err_pos;
+    res = model.encode(capped);
+    check(res.err == ErrParserAbort && !res.overflow && res.cmpl(capped.tag).stream_bytes == stop.err_pos,
+          "a parser abort before the capacity is reached");
+
+    // word 6 saturates
+    job = new(StdHevc, 0, 26, 54);
+    job.add_begin();
+    for (int unsigned i = 0; i < 65540; i++) begin
+      job.add_terminate(TermEndOfSlice, 0);
+      job.add_residual(slp_block::hevc(2, 0, 0, 0, i % 65536));
+      job.items[job.items.size()-1].blk.coef[i % 16] = (i % 2 == 0) ? 1 : -2;
+    end
+    job.add_terminate(TermMustEnd, 1);
+    res = model.encode(job);
+    cmpl = res.cmpl(job.tag);
+    stats = res.stats();
+    check(res.ok() && res.term_bins == 65541 && res.block_count == 65540, "long job counts");
+    check(cmpl.term_bins == 16'hFFFF && cmpl.blocks == 16'hFFFF && stats.term_bins == 16'hFFFF
+          && stats.blocks == 16'hFFFF, "terminate bins and blocks saturate at 65535");
+    res.term_bins = 65535;
+    res.block_count = 65534;
+    cmpl = res.cmpl(job.tag);
+    check(cmpl.term_bins == 16'hFFFF && cmpl.blocks == 16'hFFFE, "counts below the limit pass");
+  endtask
+
+  // jobs retired before they run: the host abort of a ready head job
+  task automatic retire_checks();
+    slp_gen gen;
+    slp_model model;
+    slp_job job;
+    slp_result res;
+    /* verilator lint_off UNUSEDSIGNAL */
+    slp_cmpl_t cmpl;
+    /* verilator lint_on UNUSEDSIGNAL */
+    byte unsigned bytes[$];
+    bit aborted;
+
+    gen = new(seed + 6);
+    model = new();
+    job = gen.random_job(60);
+    bytes = model.encode(job).bytes;
+    res = model.retire(job, 0);
+    cmpl = res.cmpl(job.tag);
+    aborted = (res.rsp.size() == job.items.size());
+    foreach (res.rsp[i]) if (res.rsp[i].status != RspAborted) aborted = 0;
+    check(res.err == ErrHostAbort && res.not_run && cmpl.flags[CmplFlagNotRun]
+          && cmpl.flags[CmplFlagError] && cmpl.code == ErrHostAbort && aborted,
+          "host abort retires a ready head job");
+
+    // the same through a script that never sends its begin
+    job.items[0].req.tag = job.items[0].req.tag + 1;
+    job.cut_code = ErrHostAbort;
+    res = model.decode(job, bytes);
+    check(res.err == ErrHostAbort && res.not_run && res.rsp[0].status == RspAborted,
+          "host abort of a job whose begin never came");
+    job.cut_code = ErrNone;
+    res = model.encode(job);
+    check(res.ok() && res.unfinished && !res.not_run, "a job without its begin waits");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 200;
@@ -605,6 +1058,11 @@ module model_selftest;
     limit_checks();
     error_checks();
     snapshot_checks();
+    trailing_checks();
+    request_checks();
+    encoder_checks();
+    retire_checks();
+    snapshot_sequence_checks();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model self-test failed");
     $finish;

@@ -167,10 +167,24 @@ class slp_model;
     return blk;
   endfunction
 
-  // decoder: alignment zeros after the stop bit, then cabac_zero_words
+  // a request field outside its range; the H.264 residual check also needs a unit request
+  static function bit request_ok(slp_std_e standard, slp_syn_req_t req, bit unit_seen);
+    if (32'(req.op) > 32'(SynAbort)) return 0;
+    case (req.op)
+      SynBypass: return req.count != 0 && req.count <= 16;
+      SynRaw: return req.count <= 16;
+      SynTerminate: return req.term != slp_term_e'(2'd3);
+      SynResidual: return standard != StdAvc || unit_seen;
+      default: return 1;
+    endcase
+  endfunction
+
+  // decoder: the stop bit, alignment zeros after it, then cabac_zero_words
   static function bit trailing_ok(slp_arith_dec dec, output int unsigned bad_byte);
     int unsigned pos;
     pos = dec.bit_pos;
+    bad_byte = (pos == 0) ? 0 : (pos - 1) / 8;
+    if (pos == 0 || !dec.data[(pos-1)/8][7-(pos-1)%8]) return 0;
     bad_byte = pos / 8;
     while (pos % 8 != 0) begin
       if (dec.data[pos/8][7-pos%8]) return 0;
@@ -181,6 +195,40 @@ class slp_model;
       if (dec.data[i] != 0) return 0;
     end
     return 1;
+  endfunction
+
+  function bit snapshot_valid(bit encoder);
+    return encoder ? enc_snapshot_valid : dec_snapshot_valid;
+  endfunction
+
+  function void drop_snapshot(bit encoder);
+    if (encoder) enc_snapshot_valid = 0;
+    else dec_snapshot_valid = 0;
+  endfunction
+
+  // a job that completes NotRun: every request is answered RspAborted
+  static function slp_result not_run_result(slp_job job, slp_err_e code);
+    slp_result res;
+    slp_syn_rsp_t rsp;
+    res = new();
+    res.err = code;
+    res.not_run = 1;
+    foreach (job.items[k]) begin
+      rsp = '0;
+      rsp.op = job.items[k].req.op;
+      rsp.status = RspAborted;
+      res.rsp.push_back(rsp);
+    end
+    return res;
+  endfunction
+
+  // A job that the model cannot see fail before it runs: a read error, invalid tables
+  // or CTRL.ABORT while it waits for its begin. The job in between leaves the snapshot
+  // to the next job, unless a table-image job had its initial states read over it.
+  function slp_result retire(slp_job job, bit encoder, slp_err_e code = ErrHostAbort,
+                             bit bank_loaded = 1);
+    if (bank_loaded && !job.init_snapshot && code != ErrDesc) drop_snapshot(encoder);
+    return not_run_result(job, code);
   endfunction
 
   function slp_result run(slp_job job, bit encoder, slp_beat_t records[$], byte unsigned nal[$]);
@@ -198,37 +246,25 @@ class slp_model;
     int unsigned rp;
     int unsigned bad_byte;
     int unsigned count;
+    bit started;
     bit running;
     bit ended;
+    bit unit_seen;
     bit value;
+
+    // descriptor and init source; a job refused here leaves the snapshot alone
+    err = check_desc(job, encoder, nal.size());
+    if (err == ErrNone && job.init_snapshot && !snapshot_valid(encoder)) err = ErrSnapshotInvalid;
+    if (err != ErrNone) return not_run_result(job, err);
 
     res = new();
     coder = new(encoder);
     coder.keep_trace = keep_trace;
     avc = new();
     hevc = new();
-
-    // descriptor and init source
-    err = check_desc(job, encoder, nal.size());
-    if (err == ErrNone && job.init_snapshot && !(encoder ? enc_snapshot_valid : dec_snapshot_valid))
-      err = ErrSnapshotInvalid;
-    if (err == ErrNone)
-      coder.ctx = job.init_snapshot ? (encoder ? enc_snapshot : dec_snapshot) : init_bank(
-          job.standard, job.init_type, job.slice_qp
-      );
-    if (encoder) enc_snapshot_valid = 0;
-    else dec_snapshot_valid = 0;
-    if (err != ErrNone) begin
-      res.err = err;
-      res.not_run = 1;
-      foreach (job.items[k]) begin
-        rsp = '0;
-        rsp.op = job.items[k].req.op;
-        rsp.status = RspAborted;
-        res.rsp.push_back(rsp);
-      end
-      return res;
-    end
+    coder.ctx = job.init_snapshot ? (encoder ? enc_snapshot : dec_snapshot) : init_bank(
+        job.standard, job.init_type, job.slice_qp
+    );
     res.ctx_init = coder.ctx;
 
     if (!encoder) begin
@@ -238,8 +274,10 @@ class slp_model;
     end
 
     rp = 0;
+    started = 0;
     running = 0;
     ended = 0;
+    unit_seen = 0;
     foreach (job.items[k]) begin
       req = job.items[k].req;
       rsp = '0;
@@ -249,105 +287,117 @@ class slp_model;
       // outside a running job only a begin with the job's tag does anything
       if (!running || coder.failed) begin
         rsp.status = RspAborted;
-        if (req.op == SynBegin && !ended && !coder.failed) begin
-          if (req.tag == JobTagW'(job.tag)) begin
-            rsp.status = RspOk;
-            running = 1;
-            coder.start();
-            if (coder.failed) begin
-              rsp.status   = RspAborted;
-              res.err_item = k;
-            end
+        if (req.op == SynBegin && !started && req.tag == JobTagW'(job.tag)) begin
+          rsp.status = RspOk;
+          started = 1;
+          running = 1;
+          drop_snapshot(encoder);
+          coder.start();
+          if (coder.failed) begin
+            rsp.status   = RspAborted;
+            res.err_item = k;
           end
         end
         res.rsp.push_back(rsp);
         continue;
       end
 
-      case (req.op)
-        SynBegin: rsp.status = RspAborted;
+      if (!request_ok(job.standard, req, unit_seen)) begin
+        if (req.op == SynResidual) res.block_count++;
+        coder.fail(ErrRequest);
+      end else begin
+        case (req.op)
+          // The parser has moved on. The job ends, and the begin, handled as one, finds
+          // no head job with this job's tag.
+          SynBegin: coder.fail(ErrRequest);
 
-        SynRegular: rsp.value = 16'(coder.regular(req.ctx, req.value[0]));
+          SynRegular: rsp.value = 16'(coder.regular(req.ctx, req.value[0]));
 
-        SynBypass: begin
-          count = (req.count > 16) ? 16 : 32'(req.count);
-          for (int unsigned j = 0; j < count; j++) rsp.value[j] = coder.bypass(req.value[j]);
-        end
+          SynBypass:
+          for (int unsigned j = 0; j < req.count; j++) rsp.value[j] = coder.bypass(req.value[j]);
 
-        SynTerminate: begin
-          value = coder.terminate(req.value[0]);
-          rsp.value = 16'(value);
-          if (!coder.failed && req.term == TermMustEnd && !value) coder.fail(ErrTermValue);
-          if (!coder.failed && value && req.term != TermPcm) begin
-            rsp.status = RspEnded;
-            running = 0;
-            ended = 1;
-            if (!encoder && !trailing_ok(coder.dec, bad_byte)) begin
-              coder.fail(ErrTrailing);
-              coder.err_bit = 8 * (bad_byte + 1);
-            end
-          end
-        end
-
-        SynUnit: if (job.standard == StdAvc) avc.unit(req.unit);
-
-        SynResidual: begin
-          blk = null;
-          res.block_count++;
-          resid = normalize(job.standard, req.resid);
-          if (!resid_ok(job.standard, resid)) begin
-            coder.fail(ErrRequest);
-          end else if (encoder) begin
-            blk = read_record(job.standard, resid, records, rp, err);
-            if (err != ErrNone) coder.fail(err);
-          end else begin
-            blk = slp_block::from_resid(job.standard, resid);
-          end
-
-          if (!coder.failed) begin
-            if (job.standard == StdAvc) begin
-              rsp.cbf = avc.residual(coder, blk, job.field_pic);
+          SynTerminate: begin
+            if (encoder && req.term == TermMustEnd && !req.value[0]) begin
+              coder.fail(ErrTermValue);
             end else begin
-              hevc.residual(coder, blk, job.sign_hiding);
-              rsp.cbf = 1;
+              value = coder.terminate(req.value[0]);
+              rsp.value = 16'(value);
+              if (!coder.failed && req.term == TermMustEnd && !value) coder.fail(ErrTermValue);
+              if (!coder.failed && value && req.term != TermPcm) begin
+                rsp.status = RspEnded;
+                running = 0;
+                ended = 1;
+                if (!encoder && !trailing_ok(coder.dec, bad_byte)) begin
+                  coder.fail(ErrTrailing);
+                  coder.err_bit = 8 * (bad_byte + 1);
+                end
+              end
             end
-            rsp.sb_count = SbCountW'(popcount(blk.bitmap()));
           end
 
-          if (!coder.failed) begin
-            count = res.records.size();
-            blk.records(res.records);
-            if (!encoder && job.record_capacity != 0
-                  && BeatBytes * res.records.size() > job.record_capacity) begin
-              while (res.records.size() > count) void'(res.records.pop_back());
-              coder.fail(ErrRecordOverflow);
+          SynUnit:
+          if (job.standard == StdAvc) begin
+            avc.unit(req.unit);
+            unit_seen = 1;
+          end
+
+          SynResidual: begin
+            blk = null;
+            res.block_count++;
+            resid = normalize(job.standard, req.resid);
+            if (!resid_ok(job.standard, resid)) begin
+              coder.fail(ErrRequest);
+            end else if (encoder) begin
+              blk = read_record(job.standard, resid, records, rp, err);
+              if (err != ErrNone) coder.fail(err);
             end else begin
-              res.blocks.push_back(blk);
-              res.ctx_after_block.push_back(coder.ctx);
+              blk = slp_block::from_resid(job.standard, resid);
+            end
+
+            if (!coder.failed) begin
+              if (job.standard == StdAvc) begin
+                rsp.cbf = avc.residual(coder, blk, job.field_pic);
+              end else begin
+                hevc.residual(coder, blk, job.sign_hiding);
+                rsp.cbf = 1;
+              end
+              rsp.sb_count = SbCountW'(popcount(blk.bitmap()));
+            end
+
+            if (!coder.failed) begin
+              count = res.records.size();
+              blk.records(res.records);
+              if (!encoder && job.record_capacity != 0
+                    && BeatBytes * res.records.size() > job.record_capacity) begin
+                while (res.records.size() > count) void'(res.records.pop_back());
+                coder.fail(ErrRecordOverflow);
+              end else begin
+                res.blocks.push_back(blk);
+                res.ctx_after_block.push_back(coder.ctx);
+              end
             end
           end
-        end
 
-        SynRaw: begin
-          count = (req.count > 16) ? 16 : 32'(req.count);
-          rsp.value = 16'(coder.raw(count, req.value, req.align));
-          if (req.reinit) coder.reinit();
-        end
+          SynRaw: begin
+            rsp.value = 16'(coder.raw(req.count, req.value, req.align));
+            if (req.reinit) coder.reinit();
+          end
 
-        SynSnapshot: begin
-          res.snapshot = coder.ctx;
-          res.snapshot_valid = 1;
-        end
+          SynSnapshot: begin
+            res.snapshot = coder.ctx;
+            res.snapshot_valid = 1;
+          end
 
-        SynAbort: begin
-          coder.fail(ErrParserAbort);
-          res.rsp.push_back(rsp);
-          res.err_item = k;
-          continue;
-        end
+          SynAbort: begin
+            coder.fail(ErrParserAbort);
+            res.rsp.push_back(rsp);
+            res.err_item = k;
+            continue;
+          end
 
-        default: rsp.status = RspAborted;
-      endcase
+          default: ;
+        endcase
+      end
 
       if (coder.failed) begin
         rsp.status   = RspAborted;
@@ -356,9 +406,18 @@ class slp_model;
       res.rsp.push_back(rsp);
     end
 
+    // a job that waits for its begin when the host aborts it never runs
+    if (!started && job.cut_code == ErrHostAbort) return retire(job, encoder, ErrHostAbort);
+
+    // the script stops while the job runs
+    if (running && !coder.failed && job.cut_code != ErrNone) begin
+      coder.fail(job.cut_code);
+      res.err_item = job.items.size();
+    end
+
     // counts and output
     res.err = coder.err;
-    res.unfinished = running && !coder.failed;
+    res.unfinished = (running || !started) && !coder.failed;
     if (coder.failed) res.err_block = int'(res.block_count) - 1;
     res.regular_bins = coder.regular_bins;
     res.bypass_bins = coder.bypass_bins;
@@ -370,18 +429,25 @@ class slp_model;
       coder.enc.align_zero();
       ep_insert(coder.enc.data, job.zero_prefix, res.bytes);
       res.stream_bytes = res.bytes.size();
+
+      // an error stops the count at the bytes completed before it
       if (coder.failed) begin
         while (rbsp.size() < coder.err_bytes) rbsp.push_back(coder.enc.data[rbsp.size()]);
         ep_insert(rbsp, job.zero_prefix, rbsp);
         res.err_pos = rbsp.size();
+        res.stream_bytes = res.err_pos;
       end
-      if (res.err == ErrNone && job.slice_capacity != 0 && res.stream_bytes > job.slice_capacity)
-        begin
-        res.err = ErrStreamOverflow;
+
+      // An overflow does not end the job. A later error takes the code, and word 2 then
+      // holds the bytes counted up to it.
+      if (job.slice_capacity != 0 && res.stream_bytes > job.slice_capacity) begin
         res.overflow = 1;
-        res.bytes_needed = res.stream_bytes;
-        res.err_pos = job.slice_capacity;
-        res.stream_bytes = job.slice_capacity;
+        if (!coder.failed) begin
+          res.err = ErrStreamOverflow;
+          res.bytes_needed = res.stream_bytes;
+          res.err_pos = job.slice_capacity;
+          res.stream_bytes = job.slice_capacity;
+        end
         while (res.bytes.size() > job.slice_capacity) void'(res.bytes.pop_back());
       end
     end else begin
@@ -393,7 +459,9 @@ class slp_model;
       end
     end
 
-    if (res.err == ErrNone && res.snapshot_valid) begin
+    // validity is settled when the job ends on the syntax port, and only a clean end keeps it
+    res.snapshot_valid = res.snapshot_valid && ended && !coder.failed;
+    if (res.snapshot_valid) begin
       if (encoder) begin
         enc_snapshot = res.snapshot;
         enc_snapshot_valid = 1;

@@ -23,6 +23,9 @@ class slp_job;
   int unsigned tag;
   int unsigned slice_capacity;
   int unsigned record_capacity;
+  // Ends the job where its script stops: ErrRequest stands for the next job's
+  // begin, ErrHostAbort for CTRL.ABORT. ErrNone leaves the job waiting.
+  slp_err_e cut_code;
   slp_item items[$];
 
   function new(slp_std_e kind = StdHevc, int unsigned init = 0, int unsigned qp = 26,
@@ -31,6 +34,7 @@ class slp_job;
     init_type = init;
     slice_qp = qp;
     tag = job_tag;
+    cut_code = ErrNone;
   endfunction
 
   function slp_syn_req_t blank(slp_syn_op_e op);
@@ -148,6 +152,7 @@ class slp_job;
     job.zero_prefix = zero_prefix;
     job.slice_capacity = slice_capacity;
     job.record_capacity = record_capacity;
+    job.cut_code = cut_code;
     foreach (items[i]) job.add(items[i].req, (items[i].blk == null) ? null : items[i].blk.copy());
     return job;
   endfunction
@@ -193,12 +198,16 @@ class slp_result;
     return err == ErrNone;
   endfunction
 
+  static function logic [15:0] saturate16(int unsigned count);
+    return (count > 65535) ? 16'hFFFF : 16'(count);
+  endfunction
+
   function slp_job_stats_t stats();
     slp_job_stats_t value;
     value.regular_bins = regular_bins;
     value.bypass_bins = bypass_bins;
-    value.term_bins = 16'(term_bins);
-    value.blocks = 16'(block_count);
+    value.term_bins = saturate16(term_bins);
+    value.blocks = saturate16(block_count);
     value.stream_bytes = stream_bytes;
     value.record_bytes = record_bytes;
     return value;
@@ -214,12 +223,12 @@ class slp_result;
     value.flags[CmplFlagOverflow] = overflow;
     value.flags[CmplFlagNotRun] = not_run;
     value.err_pos = err_pos;
-    value.stream_bytes = overflow ? bytes_needed : stream_bytes;
+    value.stream_bytes = (overflow && err == ErrStreamOverflow) ? bytes_needed : stream_bytes;
     value.record_bytes = record_bytes;
     value.regular_bins = regular_bins;
     value.bypass_bins = bypass_bins;
-    value.term_bins = 16'(term_bins);
-    value.blocks = 16'(block_count);
+    value.term_bins = saturate16(term_bins);
+    value.blocks = saturate16(block_count);
     return value;
   endfunction
 endclass

@@ -3,6 +3,13 @@ rtl/pkg/slp_pkg.sv
 rtl/common/slp_fifo.sv
 rtl/common/slp_rst_sync.sv
 rtl/common/slp_ram_1p.sv
+rtl/job/slp_axi_fifo.sv
+rtl/job/slp_axi_track.sv
+rtl/job/slp_axi_queue.sv
+rtl/job/slp_axi_rd.sv
+rtl/job/slp_axi_wr_rec.sv
+rtl/job/slp_axi_wr_slice.sv
+rtl/job/slp_axi_wr_cmpl.sv
 rtl/job/slp_axi.sv
 rtl/job/slp_job.sv
 rtl/err/slp_err.sv

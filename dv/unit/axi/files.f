@@ -1,0 +1,14 @@
++incdir+rtl/include
+rtl/pkg/slp_pkg.sv
+rtl/common/slp_fifo.sv
+rtl/job/slp_axi_fifo.sv
+rtl/job/slp_axi_track.sv
+rtl/job/slp_axi_queue.sv
+rtl/job/slp_axi_rd.sv
+rtl/job/slp_axi_wr_rec.sv
+rtl/job/slp_axi_wr_slice.sv
+rtl/job/slp_axi_wr_cmpl.sv
+rtl/job/slp_axi.sv
+dv/unit/axi/axi_tb_pkg.sv
+dv/unit/axi/axi_mem.sv
+dv/unit/axi/tb_axi.sv

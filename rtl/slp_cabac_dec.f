@@ -11,16 +11,28 @@ rtl/job/slp_axi_wr_rec.sv
 rtl/job/slp_axi_wr_slice.sv
 rtl/job/slp_axi_wr_cmpl.sv
 rtl/job/slp_axi.sv
+rtl/job/slp_job_regs.sv
+rtl/job/slp_job_fetch.sv
+rtl/job/slp_job_seq.sv
+rtl/job/slp_job_srst.sv
 rtl/job/slp_job.sv
 rtl/err/slp_err.sv
 rtl/ctx/slp_ctx_bank.sv
 rtl/ctx/slp_ctx.sv
 rtl/bits/slp_bits_dec.sv
+rtl/arith/slp_arith_rows.sv
+rtl/arith/slp_arith_ctx_dec.sv
+rtl/arith/slp_arith_pair_dec.sv
+rtl/arith/slp_arith_bypass_dec.sv
 rtl/arith/slp_arith_dec.sv
 rtl/arith/slp_port_dec.sv
 rtl/avc/slp_avc_pkg.sv
 rtl/avc/slp_avc_cbf.sv
 rtl/avc/slp_avc_dec.sv
 rtl/nbr/slp_nbr.sv
+rtl/hevc/slp_hevc_pkg.sv
+rtl/hevc/slp_hevc_dec_req.sv
+rtl/hevc/slp_hevc_dec_res.sv
+rtl/hevc/slp_hevc_dec_rec.sv
 rtl/hevc/slp_hevc_dec.sv
 rtl/top/slp_cabac_dec.sv

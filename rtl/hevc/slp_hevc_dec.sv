@@ -1,40 +1,154 @@
 module slp_hevc_dec
   import slp_pkg::*;
+  import slp_hevc_pkg::*;
 (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic job_start_i,
-    input  slp_job_cfg_t job_cfg_i,
-    input  logic abort_i,
-    input  slp_resid_t resid_i,
-    input  logic resid_valid_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic job_start_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the sign hiding flag of the job matters to this walk
+    input slp_job_cfg_t job_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic abort_i,
+    input slp_resid_t resid_i,
+    input logic resid_valid_i,
     output logic resid_ready_o,
     output slp_bin_req_t bin_req_o,
     output logic bin_req_valid_o,
-    input  logic bin_req_ready_i,
-    input  slp_bin_res_t bin_res_i,
-    input  logic bin_res_valid_i,
+    input logic bin_req_ready_i,
+    input slp_bin_res_t bin_res_i,
+    input logic bin_res_valid_i,
     output logic done_valid_o,
     output logic done_cbf_o,
     output logic [SbCountW-1:0] done_sb_count_o,
     output slp_rec_beat_t rec_o,
     output logic rec_valid_o,
-    input  logic rec_ready_i,
+    input logic rec_ready_i,
     output slp_err_ev_t err_o,
     output logic idle_o
 );
 
-`include "slp_assert.svh"
+  `include "slp_assert.svh"
 
-  assign resid_ready_o = '0;
-  assign bin_req_o = '0;
-  assign bin_req_valid_o = '0;
-  assign done_valid_o = '0;
-  assign done_cbf_o = '0;
-  assign done_sb_count_o = '0;
-  assign rec_o = '0;
-  assign rec_valid_o = '0;
-  assign err_o = '0;
-  assign idle_o = '0;
+  localparam int unsigned RecDepth = 16;
+
+  logic flush;
+  logic halt_q;
+  logic halt;
+  slp_hevc_desc_t head;
+  logic take;
+  slp_hevc_rs_t rs;
+  logic sb_valid;
+  slp_hevc_sb_t sb;
+  slp_rem_raw_t [15:0] sb_rem;
+  logic hdr_valid;
+  slp_rec_hdr_t hdr;
+  logic [5:0] rec_used;
+  logic bad_req;
+  slp_err_ev_t res_err;
+  slp_err_ev_t rec_err;
+  logic req_idle;
+  logic res_idle;
+  logic rec_idle;
+
+  assign flush = abort_i || job_start_i;
+
+  slp_hevc_dec_req #(
+      .RecSlots(RecDepth)
+  ) u_req (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .halt_i         (halt_q),
+      .resid_i        (resid_i),
+      .resid_valid_i  (resid_valid_i),
+      .resid_ready_o  (resid_ready_o),
+      .bin_req_o      (bin_req_o),
+      .bin_req_valid_o(bin_req_valid_o),
+      .bin_req_ready_i(bin_req_ready_i),
+      .bin_res_i      (bin_res_i),
+      .bin_res_valid_i(bin_res_valid_i),
+      .head_o         (head),
+      .take_o         (take),
+      .rs_i           (rs),
+      .rec_used_i     (rec_used),
+      .bad_req_o      (bad_req),
+      .idle_o         (req_idle)
+  );
+
+  slp_hevc_dec_res u_res (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush),
+      .sign_hiding_i(job_cfg_i.sign_hiding),
+      .head_i       (head),
+      .take_i       (take),
+      .bin_res_i    (bin_res_i),
+      .rs_o         (rs),
+      .sb_valid_o   (sb_valid),
+      .sb_o         (sb),
+      .sb_rem_o     (sb_rem),
+      .hdr_valid_o  (hdr_valid),
+      .hdr_o        (hdr),
+      .err_o        (res_err),
+      .idle_o       (res_idle)
+  );
+
+  slp_hevc_dec_rec #(
+      .Depth(RecDepth)
+  ) u_rec (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush),
+      .sb_valid_i     (sb_valid && !halt),
+      .sb_i           (sb),
+      .sb_rem_i       (sb_rem),
+      .hdr_valid_i    (hdr_valid && !halt),
+      .hdr_i          (hdr),
+      .rec_o          (rec_o),
+      .rec_valid_o    (rec_valid_o),
+      .rec_ready_i    (rec_ready_i),
+      .done_valid_o   (done_valid_o),
+      .done_sb_count_o(done_sb_count_o),
+      .used_o         (rec_used),
+      .err_o          (rec_err),
+      .idle_o         (rec_idle)
+  );
+
+  // first error of the job, then everything stops until the abort
+  always_comb begin
+    err_o = '0;
+    if (!halt_q) begin
+      if (bad_req) begin
+        err_o.valid = 1'b1;
+        err_o.code  = ErrRequest;
+      end else if (res_err.valid) begin
+        err_o = res_err;
+      end else if (rec_err.valid) begin
+        err_o = rec_err;
+      end
+    end
+  end
+
+  assign halt = halt_q || err_o.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_q <= 1'b0;
+    end else if (flush) begin
+      halt_q <= 1'b0;
+    end else if (err_o.valid) begin
+      halt_q <= 1'b1;
+    end
+  end
+
+  assign done_cbf_o = 1'b1;
+  assign idle_o = req_idle && res_idle && rec_idle;
+
+  `SLP_ASSERT(err_is_event, err_o.valid |=> !err_o.valid || flush)
+  `SLP_ASSERT_KNOWN(req_valid_known, bin_req_valid_o)
+  `SLP_ASSERT_KNOWN(rec_valid_known, rec_valid_o)
+  `SLP_ASSERT(rec_hold, rec_valid_o && !rec_ready_i && !flush |=> rec_valid_o)
+  `SLP_ASSERT(rec_stable, rec_valid_o && !rec_ready_i && !flush |=> $stable(rec_o))
 
 endmodule

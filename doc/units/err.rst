@@ -1,0 +1,94 @@
+Error collection and watchdog
+=============================
+
+``slp_err`` keeps the first error of the running job, aborts the job from
+that error on, and runs the job's watchdog. It sits on the engine reset.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Description
+   * - ``job_start_i``, ``job_active_i``, ``job_end_i``
+     - in
+     - job boundaries from ``slp_job``
+   * - ``ev_i[ErrSrcN-1:0]``
+     - in
+     - one ``slp_err_ev_t`` per source, index ``ErrSrcJob`` to
+       ``ErrSrcHevc``
+   * - ``byte_pos_i``
+     - in
+     - byte position of the job, captured with the error
+   * - ``wdog_base_i``, ``wdog_per_byte_i``, ``wdog_per_block_i``
+     - in
+     - ``WDOG_*`` registers
+   * - ``slice_len_i``
+     - in
+     - descriptor word 3 of the running job (``job_cfg.slice_len``)
+   * - ``blocks_i``
+     - in
+     - residual blocks of the job so far, 0 after a start, counting up by 1
+   * - ``wait_i``
+     - in
+     - the engine waits on memory or the syntax port in this cycle
+   * - ``abort_o``, ``err_valid_o``
+     - out
+     - first error seen, from the cycle after it until the next start
+   * - ``err_code_o``, ``err_pos_o``
+     - out
+     - its code and byte position
+
+First error
+-----------
+
+An event counts only in a cycle with ``job_active_i`` high. In the cycle of
+``job_start_i`` the previous error is cleared, and an event of that cycle
+belongs to the new job. The first event of a job is registered: an event in
+cycle *n* raises ``err_valid_o`` and ``abort_o`` in *n* + 1, with
+``err_code_o`` and with ``err_pos_o`` equal to ``byte_pos_i`` of cycle *n*.
+They hold until the cycle after the next ``job_start_i``. Later events of
+the job are ignored.
+
+When events come in the same cycle, the lowest source index wins, then the
+watchdog, then a host abort (``ErrHostAbort`` on source ``ErrSrcJob``). So a
+unit error and a ``CTRL.ABORT`` in one cycle record the unit error, while a
+bus error from ``slp_job`` in that cycle wins over both.
+
+Watchdog
+--------
+
+The watchdog fires when the job's counted cycles exceed
+``WDOG_BASE + WDOG_PER_BYTE * slice_len + WDOG_PER_BLOCK * blocks``. A cycle
+counts while the job is active, before its ``job_end_i``, without
+``wait_i`` and before its first error. The start cycle counts unless
+``wait_i`` is high.
+
+No multiplier is used. From the start the per-byte term is built as a
+shift-and-add product, one bit of ``slice_len`` per cycle, so it is complete
+at most 32 cycles after the start (earlier when the high bits of the length
+are 0). The per-block term grows by ``WDOG_PER_BLOCK`` in the cycle after
+each increment of ``blocks_i``. The three terms are summed into a registered
+65-bit budget, and the comparison is made only once the product is complete,
+so a budget below about 34 cycles fires late rather than early. The count
+saturates at 2^48 - 1 cycles. The register values are read live, so they
+must not change while a job runs.
+
+The comparison is registered. A count that exceeds the budget in cycle *n*
+gives an ``ErrWatchdog`` event in *n* + 1 and ``err_valid_o`` in *n* + 2,
+with ``err_pos_o`` equal to ``byte_pos_i`` of *n* + 1.
+
+Checks
+------
+
+Assertions cover a start only with ``job_active_i``, the error held with its
+code until the next start, no valid error with code ``ErrNone`` and no event
+with code ``ErrNone``. The unit test of ``slp_job`` exercises source priority
+(two units in one cycle, a unit error against a host abort in one cycle),
+the error position, the abort of the running job, the watchdog budget
+(firing between the budget and the budget plus the abort latency) and the
+exclusion of wait cycles.

@@ -1,0 +1,498 @@
+module tb_job_eng
+  import slp_pkg::*;
+  import tb_job_pkg::*;
+#(
+    parameter bit Encoder = 1'b0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic head_valid_i,
+    input logic [JobTagW-1:0] head_tag_i,
+    output logic begin_o,
+    input logic job_start_i,
+    input slp_job_cfg_t job_cfg_i,
+    input logic job_active_i,
+    output logic job_end_o,
+    output logic eng_idle_o,
+    input logic drain_i,
+    output logic port_idle_o,
+    input logic abort_i,
+    input slp_rd_beat_t in_beat_i,
+    input logic in_valid_i,
+    output logic in_ready_o,
+    input logic in_drop_i,
+    output slp_rec_beat_t rec_beat_o,
+    output logic rec_valid_o,
+    input logic rec_ready_i,
+    output slp_byte_beat_t sout_beat_o,
+    output logic sout_valid_o,
+    input logic sout_ready_i,
+    output logic overflow_o,
+    output slp_job_stats_t stats_o,
+    output slp_err_ev_t [ErrSrcN-1:0] ev_o,
+    output logic [31:0] byte_pos_o,
+    output logic [15:0] blocks_o,
+    output logic wait_o,
+    input logic init_start_i,
+    input slp_rd_beat_t init_beat_i,
+    input logic init_valid_i,
+    output logic init_ready_o,
+    output slp_idle_e idle_state_o,
+    input logic idle_reserve_i,
+    input logic tbl_load_i,
+    input slp_rd_beat_t tbl_beat_i,
+    input logic tbl_valid_i,
+    output logic tbl_ready_o,
+    output logic tables_valid_o,
+    output logic tbl_busy_o
+);
+
+  typedef enum int {
+    EngIdle,
+    EngStarting,
+    EngRun,
+    EngAbort,
+    EngEnd
+  } eng_state_e;
+
+  // set by the test
+  plan_t plans[int];
+  slp_job_cfg_t expect_cfg[int];
+  int unsigned expect_block[int];
+  bit begins_enabled = 1'b1;
+  bit port_stuck = 1'b0;
+  int unsigned ready_pct = 75;
+  int unsigned valid_pct = 75;
+
+  // observed
+  drove_t drove[int];
+  int unsigned in_sum[int];
+  int unsigned in_count[int];
+  int dropped_tags[$];
+  int started_tags[$];
+  int unsigned errors = 0;
+  bit consumed_all = 1'b0;
+  bit output_done = 1'b0;
+  int running_tag = -1;
+
+  eng_state_e state;
+  plan_t plan;
+  slp_job_cfg_t cfg;
+  int tag;
+  int unsigned cycle;
+  int unsigned begin_delay;
+  int unsigned drop_pending;
+  bit dropping;
+  int unsigned drop_bytes;
+  logic [15:0] drop_tag;
+  bit own_live;
+  bit own_done;
+  int unsigned in_bytes;
+  int unsigned sum;
+  int unsigned out_done;
+  int unsigned out_beats;
+  int unsigned out_bytes;
+  int unsigned block_beats;
+  int unsigned block_index;
+  int unsigned open_block;
+  bit overflow_sent;
+  bit aborted;
+  int unsigned drain_delay;
+
+  // context bank model
+  slp_idle_e idle_state;
+  int unsigned init_sum;
+  int unsigned init_beats;
+  bit init_err;
+
+  // table model
+  int unsigned tbl_beats;
+  bit tbl_bad;
+  int unsigned tbl_wait;
+  bit tbl_loading;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $error("tb_job_eng(%s): %s", Encoder ? "enc" : "dec", msg);
+  endfunction
+
+  function automatic int unsigned sub_blocks(input int unsigned block);
+    return block % 3;
+  endfunction
+
+  function automatic int unsigned block_sum(input int unsigned block);
+    int unsigned s;
+    s = 0;
+    for (int unsigned i = 0; i < InitBlockBytes; i++) begin
+      s = s * 31 + 32'(init_byte(block, i));
+    end
+    return s;
+  endfunction
+
+  assign idle_state_o = idle_state;
+  assign eng_idle_o   = (state == EngIdle) || (state == EngStarting);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state = EngIdle;
+      tag = -1;
+      running_tag = -1;
+      drop_pending = 0;
+      dropping = 1'b0;
+      own_live = 1'b0;
+      own_done = 1'b0;
+      idle_state = IdleEmpty;
+      tbl_loading = 1'b0;
+      tbl_wait = 0;
+      drain_delay = 0;
+      begin_o <= 1'b0;
+      job_end_o <= 1'b0;
+      port_idle_o <= 1'b0;
+      in_ready_o <= 1'b0;
+      rec_valid_o <= 1'b0;
+      rec_beat_o <= '0;
+      sout_valid_o <= 1'b0;
+      sout_beat_o <= '0;
+      overflow_o <= 1'b0;
+      stats_o <= '0;
+      ev_o <= '0;
+      byte_pos_o <= '0;
+      blocks_o <= '0;
+      wait_o <= 1'b0;
+      init_ready_o <= 1'b0;
+      tbl_ready_o <= 1'b0;
+      tables_valid_o <= 1'b0;
+      tbl_busy_o <= 1'b0;
+    end else begin
+      bit in_take;
+      in_take = in_valid_i && in_ready_o;
+      if ((state == EngRun) && abort_i) begin
+        state = EngAbort;
+        aborted = 1'b1;
+        drove[tag].aborted = 1'b1;
+      end
+      begin_o <= 1'b0;
+      job_end_o <= 1'b0;
+      ev_o <= '0;
+      overflow_o <= 1'b0;
+
+      // input packets: drops first, then the running job's own packet
+      if (in_drop_i) begin
+        drop_pending++;
+      end
+      if (in_take) begin
+        if (dropping) begin
+          for (int unsigned i = 0; i < 32'(in_beat_i.count); i++) begin
+            if (drop_bytes < 2) begin
+              drop_tag[8*drop_bytes+:8] = in_beat_i.data[8*(32'(in_beat_i.lo)+i)+:8];
+              drop_bytes++;
+            end
+          end
+          if (in_beat_i.last) begin
+            dropping = 1'b0;
+            dropped_tags.push_back(drop_bytes == 2 ? int'(drop_tag) : -1);
+          end
+        end else begin
+          for (int unsigned i = 0; i < 32'(in_beat_i.count); i++) begin
+            logic [7:0] b;
+            b = in_beat_i.data[8*(32'(in_beat_i.lo)+i)+:8];
+            if (!aborted) begin
+              sum = sum * 31 + 32'(b);
+              in_bytes++;
+            end
+          end
+          if (in_beat_i.last) begin
+            own_done = 1'b1;
+            own_live = 1'b0;
+          end
+        end
+      end
+      if (!dropping && !own_live && (drop_pending != 0) && !(state inside {EngRun, EngAbort} &&
+                                                              !own_done)) begin
+        dropping   = 1'b1;
+        drop_bytes = 0;
+        drop_pending--;
+      end
+
+      // port: begin when the head is offered, one cycle late like the real port
+      if (drain_i) begin
+        if (drain_delay < 3) begin
+          drain_delay++;
+        end
+        port_idle_o <= (drain_delay >= 3) && !port_stuck;
+      end else begin
+        drain_delay = 0;
+        port_idle_o <= 1'b0;
+      end
+      case (state)
+        EngIdle: begin
+          if (head_valid_i && begins_enabled && !drain_i) begin
+            if (begin_delay == 0) begin
+              begin_o <= 1'b1;
+              state = EngStarting;
+              begin_delay = $urandom_range(3);
+            end else begin
+              begin_delay--;
+            end
+          end
+        end
+        EngStarting: begin
+          if (job_start_i) begin
+            tag = int'(job_cfg_i.tag);
+            cfg = job_cfg_i;
+            running_tag = tag;
+            started_tags.push_back(tag);
+            if (!plans.exists(tag)) begin
+              fail($sformatf("job %h started without a plan", tag));
+              plan = empty_plan();
+            end else begin
+              plan = plans[tag];
+            end
+            if (!expect_cfg.exists(tag) || (expect_cfg[tag] != job_cfg_i)) begin
+              fail($sformatf("job %h started with an unexpected configuration", tag));
+            end
+            drove[tag] = '{default: 0};
+            drove[tag].started = 1'b1;
+            state = EngRun;
+            cycle = 1;
+            own_live = 1'b1;
+            own_done = 1'b0;
+            in_bytes = 0;
+            sum = 0;
+            out_done = 0;
+            out_beats = 0;
+            out_bytes = 0;
+            block_beats = 0;
+            block_index = 0;
+            open_block = 0;
+            overflow_sent = 1'b0;
+            aborted = 1'b0;
+            consumed_all = 1'b0;
+            output_done = 1'b0;
+            blocks_o <= '0;
+            byte_pos_o <= '0;
+            wait_o <= plan.wait_always;
+
+            // context bank swap
+            if (cfg.init_snapshot) begin
+              if (idle_state != IdleSnapshot) begin
+                fail($sformatf("snapshot job %h started without a snapshot", tag));
+              end
+            end else if (idle_state != IdleTable) begin
+              fail($sformatf("job %h started without a loaded bank", tag));
+            end else if (!expect_block.exists(
+                    tag
+                ) || (init_sum != block_sum(
+                    expect_block[tag]
+                ))) begin
+              fail($sformatf("job %h started on the wrong initial states", tag));
+            end
+          end else if (drain_i) begin
+            state = EngIdle;
+          end else if (!head_valid_i) begin
+            // an offered head must stay offered until the begin is answered
+            fail("head offer withdrawn before job start");
+            state = EngIdle;
+          end
+        end
+        EngRun, EngAbort: begin
+          cycle++;
+        end
+        default: ;
+      endcase
+
+      // running job: output, errors, snapshot, end
+      if (state inside {EngRun, EngAbort}) begin
+        // decoder records: subs then the header of each block
+        if (!Encoder) begin
+          if (rec_valid_o && rec_ready_i) begin
+            out_beats++;
+            if (rec_beat_o.hdr) begin
+              open_block = 0;
+              block_index++;
+              block_beats = 0;
+              blocks_o <= 16'(block_index);
+            end else begin
+              if (open_block == 0) begin
+                open_block = 1;
+              end
+              block_beats++;
+            end
+          end
+          if (!(rec_valid_o && !rec_ready_i)) begin
+            if ((state == EngRun) && (block_index < plan.out_count) && ($urandom_range(
+                    99
+                ) < valid_pct)) begin
+              rec_valid_o <= 1'b1;
+              for (int i = 0; i < 16; i++) begin
+                rec_beat_o.data[8*i+:8] <= out_byte(16'(tag), out_beats * 16 + 32'(i));
+              end
+              rec_beat_o.hdr <= (block_beats == 2 * sub_blocks(block_index));
+            end else begin
+              rec_valid_o <= 1'b0;
+            end
+          end
+          out_done = (block_index >= plan.out_count) ? 1 : 0;
+        end else begin
+          // encoder bytes
+          if (sout_valid_o && sout_ready_i) begin
+            out_bytes += 32'(sout_beat_o.count);
+            out_beats++;
+            blocks_o <= 16'(out_beats);
+          end
+          if (!(sout_valid_o && !sout_ready_i)) begin
+            if ((state == EngRun) && (out_bytes < plan.out_count) && ($urandom_range(
+                    99
+                ) < valid_pct)) begin
+              int unsigned n;
+              n = $urandom_range(16, 1);
+              if (n > plan.out_count - out_bytes) begin
+                n = plan.out_count - out_bytes;
+              end
+              sout_valid_o <= 1'b1;
+              sout_beat_o.count <= 5'(n);
+              sout_beat_o.last <= !plan.overflow && (out_bytes + n == plan.out_count);
+              for (int i = 0; i < 16; i++) begin
+                sout_beat_o.data[8*i+:8] <= out_byte(16'(tag), out_bytes + 32'(i));
+              end
+            end else begin
+              sout_valid_o <= 1'b0;
+            end
+          end
+          out_done = (out_bytes >= plan.out_count) ? 1 : 0;
+          if (plan.overflow && out_done && !overflow_sent) begin
+            overflow_o <= 1'b1;
+            overflow_sent = 1'b1;
+          end
+          byte_pos_o <= 32'(out_bytes);
+        end
+        if (!Encoder) begin
+          byte_pos_o <= 32'(in_bytes);
+        end
+        consumed_all = own_done;
+        output_done  = (out_done != 0);
+
+        if ((state == EngRun) && (plan.unit_err != ErrNone) && (cycle == plan.unit_err_cycle)) begin
+          ev_o[plan.unit_err_src] <= '{valid: 1'b1, code: plan.unit_err};
+          if (plan.unit_err2 != ErrNone) begin
+            ev_o[plan.unit_err2_src] <= '{valid: 1'b1, code: plan.unit_err2};
+          end
+          drove[tag].err_pos = Encoder ? 32'(out_bytes) : 32'(in_bytes);
+        end
+
+        if ((state == EngRun) && plan.snapshot && (cycle == 4)) begin
+          if (!idle_reserve_i && (idle_state != IdleLoading)) begin
+            idle_state = IdleSnapshot;
+            drove[tag].took_snapshot = 1'b1;
+          end
+        end
+
+        // end once the input is read, the output written and the time spent
+        if (!rec_valid_o && !sout_valid_o && own_done &&
+            ((state == EngAbort) || (out_done && !plan.hang && (cycle >= plan.run_cycles)))) begin
+          state = EngEnd;
+          job_end_o <= 1'b1;
+          wait_o <= 1'b0;
+          drove[tag].stream_bytes = Encoder ? (plan.overflow ? 32'(plan.needed_bytes) :
+                                               32'(out_bytes)) : 32'(in_bytes);
+          drove[tag].record_bytes = Encoder ? 32'(in_bytes) :
+              32'(16 * out_beats + (open_block != 0 ? 16 : 0));
+          drove[tag].overflow = plan.overflow && overflow_sent;
+          stats_o.regular_bins <= plan.regular_bins;
+          stats_o.bypass_bins <= plan.bypass_bins;
+          stats_o.term_bins <= plan.term_bins;
+          stats_o.blocks <= Encoder ? 16'(out_beats) : 16'(block_index);
+          stats_o.stream_bytes <= drove[tag].stream_bytes;
+          stats_o.record_bytes <= 32'hDEAD_BEEF;
+          drove[tag].stats.regular_bins = plan.regular_bins;
+          drove[tag].stats.bypass_bins = plan.bypass_bins;
+          drove[tag].stats.term_bins = plan.term_bins;
+          drove[tag].stats.blocks = Encoder ? 16'(out_beats) : 16'(block_index);
+          drove[tag].stats.stream_bytes = drove[tag].stream_bytes;
+          in_sum[tag] = sum;
+          in_count[tag] = in_bytes;
+        end
+      end else if (state == EngEnd) begin
+        cycle++;
+        drove[tag].cycles = cycle;
+        state = EngIdle;
+        running_tag = -1;
+        if (job_active_i !== 1'b1) begin
+          fail("job_end while the job was not active");
+        end
+      end
+
+      in_ready_o <= ($urandom_range(
+          99
+      ) < ready_pct) &&
+          (dropping || (drop_pending != 0) || ((state inside {EngRun, EngAbort}) && !own_done));
+
+      // context bank
+      if (init_valid_i && (idle_state != IdleLoading)) begin
+        fail("init beat outside a load");
+      end
+      if (job_start_i) begin
+        idle_state = IdleEmpty;
+      end else if (init_start_i) begin
+        idle_state = IdleLoading;
+        init_sum   = 0;
+        init_beats = 0;
+        init_err   = 1'b0;
+      end else if (idle_state == IdleLoading) begin
+        if (init_valid_i && init_ready_o) begin
+          for (int unsigned i = 0; i < 16; i++) begin
+            init_sum = init_sum * 31 + 32'(init_beat_i.data[8*i+:8]);
+          end
+          init_err = init_err || init_beat_i.err;
+          init_beats++;
+          if (init_beat_i.last) begin
+            idle_state = init_err ? IdleEmpty : IdleTable;
+            if (init_beats != InitBlockBeats) begin
+              fail($sformatf("init block of %0d beats", init_beats));
+            end
+          end
+        end
+      end else if (abort_i && (idle_state == IdleSnapshot)) begin
+        idle_state = IdleEmpty;
+      end
+      init_ready_o <= ($urandom_range(99) < ready_pct);
+
+      // tables
+      if (tbl_valid_i && !tbl_loading) begin
+        fail("table beat outside a load");
+      end
+      if (tbl_load_i) begin
+        tbl_loading = 1'b1;
+        tbl_beats = 0;
+        tbl_bad = 1'b0;
+        tbl_busy_o <= 1'b1;
+        tables_valid_o <= 1'b0;
+      end else if (tbl_loading) begin
+        if (tbl_valid_i && tbl_ready_o) begin
+          for (int unsigned i = 0; i < 16; i++) begin
+            if (tbl_beat_i.data[8*i+:8] != header_byte(16 * tbl_beats + i)) begin
+              tbl_bad = 1'b1;
+            end
+          end
+          tbl_bad = tbl_bad || tbl_beat_i.err;
+          tbl_beats++;
+          if (tbl_beat_i.last) begin
+            tbl_loading = 1'b0;
+            tbl_wait = 6;
+            if (tbl_beats != TableUsedBeats) begin
+              fail($sformatf("table load of %0d beats", tbl_beats));
+            end
+          end
+        end
+      end else if (tbl_wait != 0) begin
+        tbl_wait--;
+        if (tbl_wait == 0) begin
+          tbl_busy_o <= 1'b0;
+          tables_valid_o <= !tbl_bad;
+        end
+      end
+      tbl_ready_o <= tbl_loading && ($urandom_range(99) < ready_pct);
+    end
+  end
+
+endmodule

@@ -1,0 +1,249 @@
+module slp_arith_out_enc
+  import slp_pkg::*;
+#(
+    localparam int unsigned SymN = 8,
+    localparam int unsigned RunW = LenW + 3
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     job_start_i,
+    input  logic                     abort_i,
+    input  logic                     in_valid_i,
+    output logic                     in_ready_o,
+    input  logic [SymN-1:0][1:0]     sym_a_i,
+    input  logic [           3:0]    len_a_i,
+    input  logic [SymN-1:0][1:0]     sym_b_i,
+    input  logic [           3:0]    len_b_i,
+    input  logic [          15:0]    lit_i,
+    input  logic [           4:0]    lit_len_i,
+    input  logic                     align_first_i,
+    input  logic                     last_i,
+    input  logic                     reinit_i,
+    output slp_pack_t                pack_o,
+    output logic                     pack_valid_o,
+    input  logic                     pack_ready_i,
+    output logic                     stall_run_o,
+    output logic                     idle_o
+);
+
+  `include "slp_assert.svh"
+
+  localparam int unsigned SeqN = 2 * SymN;
+  localparam logic [RunW-1:0] RunMax = '1;
+
+  // item held for packing
+  logic item_valid_q;
+  logic [SeqN-1:0][1:0] seq_q;
+  logic [4:0] seq_len_q;
+  logic [15:0] lit_q;
+  logic [4:0] lit_len_q;
+  logic align_first_q;
+  logic last_q;
+  logic reinit_q;
+
+  // coder output state
+  logic [RunW-1:0] run_q;
+  logic first_q;
+  logic started_q;
+  logic aligned_q;
+  logic pack_valid_q;
+  slp_pack_t pack_q;
+
+  logic out_free;
+  logic fire;
+  logic done;
+
+  // symbols of both bins as one sequence
+  logic [2*SeqN-1:0] seq_in;
+  logic [2*SeqN-1:0] a_masked;
+  logic [2*SeqN-1:0] b_masked;
+
+  always_comb begin
+    a_masked = '0;
+    b_masked = '0;
+    for (int k = 0; k < SymN; k++) begin
+      if (4'(k) < len_a_i) a_masked[2*k+:2] = sym_a_i[k];
+      if (4'(k) < len_b_i) b_masked[2*k+:2] = sym_b_i[k];
+    end
+    seq_in = a_masked | (b_masked << (2 * len_a_i));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_valid_q <= 1'b0;
+    end else if (job_start_i || abort_i) begin
+      item_valid_q <= 1'b0;
+    end else if (in_valid_i && in_ready_o) begin
+      item_valid_q <= 1'b1;
+    end else if (done) begin
+      item_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i && in_ready_o) begin
+      seq_q <= seq_in;
+      seq_len_q <= 5'(len_a_i) + 5'(len_b_i);
+      lit_q <= lit_i;
+      lit_len_q <= lit_len_i;
+      align_first_q <= align_first_i;
+      last_q <= last_i;
+      reinit_q <= reinit_i;
+    end
+  end
+
+  // resolved symbols and the value each position takes
+  logic [SeqN-1:0] resolved;
+  logic [SeqN-1:0] value;
+  logic [SeqN:0] next_value;
+  logic [SeqN-1:0] bits;
+  logic any;
+  logic first_value;
+  logic [4:0] tail;
+
+  always_comb begin
+    for (int k = 0; k < SeqN; k++) begin
+      resolved[k] = seq_q[k][1] && (5'(k) < seq_len_q);
+      value[k] = seq_q[k][0];
+    end
+    any = |resolved;
+
+    // A position takes the value of the next resolved symbol, inverted when an
+    // outstanding symbol precedes it; the run before the first one counts as such.
+    next_value[SeqN] = 1'b0;
+    for (int k = SeqN - 1; k >= 0; k--) begin
+      next_value[k] = resolved[k] ? value[k] : next_value[k+1];
+    end
+    bits[SeqN-1] = next_value[0] ^ ((run_q != '0) || started_q);
+    for (int k = 1; k < SeqN; k++) begin
+      bits[SeqN-1-k] = next_value[k] ^ !resolved[k-1];
+    end
+    first_value = next_value[0];
+
+    tail = '0;
+    for (int k = 0; k < SeqN; k++) begin
+      if (resolved[k]) tail = 5'(k + 1);
+    end
+  end
+
+  // word assembly
+  logic [6:0] run_take;
+  logic chunk;
+  logic [PackW-1:0] run_bits;
+  logic [PackW-1:0] tail_bits;
+  logic [PackW-1:0] lit_bits;
+  logic [PackW-1:0] word;
+  logic [7:0] count;
+  logic suppress;
+  logic align_phase;
+  logic emit;
+  logic [RunW-1:0] run_d;
+
+  assign align_phase = align_first_q && !aligned_q;
+  assign chunk = any && !align_phase &&
+      ((run_q > RunW'(PackW)) || (7'(run_q) + 7'(tail) + 7'(lit_len_q) > 7'(PackW)));
+  assign run_take = any ? ((run_q > RunW'(PackW)) ? 7'(PackW) : 7'(run_q)) : 7'd0;
+
+  always_comb begin
+    // the run is the first resolved value followed by its inverse
+    run_bits = (!first_value) ? ~({PackW{1'b1}} >> run_take) : '0;
+    if (!started_q && (run_take != '0)) begin
+      run_bits[PackW-1] = first_value;
+    end
+    tail_bits = PackW'({bits & ~({SeqN{1'b1}} >> tail), {(PackW - SeqN) {1'b0}}}) >> run_take;
+    lit_bits = PackW'({lit_q & ~(16'hFFFF >> lit_len_q), {(PackW - 16) {1'b0}}}) >>
+        (run_take + 7'(tail));
+    suppress = first_q && any && !align_phase;
+    if (chunk) begin
+      word = run_bits;
+      count = 8'(run_take);
+    end else if (any) begin
+      word = run_bits | tail_bits | lit_bits;
+      count = 8'(run_take) + 8'(tail) + 8'(lit_len_q);
+    end else begin
+      word = lit_bits;
+      count = 8'(lit_len_q);
+    end
+    if (align_phase) begin
+      word = '0;
+      count = '0;
+    end
+    if (suppress) begin
+      word = word << 1;
+      count = count - 8'd1;
+    end
+  end
+
+  assign out_free = !pack_valid_q || pack_ready_i;
+  assign fire = item_valid_q && out_free;
+  assign done = fire && !align_phase && !chunk;
+  assign emit = (count != '0) || align_phase || (last_q && done);
+  assign in_ready_o = !item_valid_q || done;
+
+  always_comb begin
+    if (chunk) begin
+      run_d = run_q - RunW'(run_take);
+    end else if (reinit_q) begin
+      run_d = '0;
+    end else if (any) begin
+      run_d = RunW'(seq_len_q - tail);
+    end else begin
+      run_d = run_q + RunW'(seq_len_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= '0;
+      first_q <= 1'b1;
+      started_q <= 1'b0;
+      aligned_q <= 1'b0;
+      pack_valid_q <= 1'b0;
+    end else if (job_start_i || abort_i) begin
+      run_q <= '0;
+      first_q <= 1'b1;
+      started_q <= 1'b0;
+      aligned_q <= 1'b0;
+      pack_valid_q <= 1'b0;
+    end else begin
+      if (fire) begin
+        if (align_phase) begin
+          aligned_q <= 1'b1;
+        end else begin
+          run_q <= run_d;
+          started_q <= chunk;
+          if (suppress) first_q <= 1'b0;
+          if (done) begin
+            aligned_q <= 1'b0;
+            if (reinit_q) first_q <= 1'b1;
+          end
+        end
+      end
+      if (fire && emit) begin
+        pack_valid_q <= 1'b1;
+      end else if (pack_ready_i) begin
+        pack_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire && emit) begin
+      pack_q.data <= word;
+      pack_q.count <= PackCountW'(count);
+      pack_q.align <= align_phase || (done && last_q);
+      pack_q.last <= done && last_q;
+    end
+  end
+
+  assign pack_o = pack_q;
+  assign pack_valid_o = pack_valid_q;
+  assign stall_run_o = fire && chunk;
+  assign idle_o = !item_valid_q && !pack_valid_q;
+
+  `SLP_ASSERT_HANDSHAKE(pack, pack_valid_o, pack_ready_i, pack_o)
+  `SLP_ASSERT(run_no_wrap, fire && !any |-> run_q <= RunMax - RunW'(seq_len_q))
+  `SLP_ASSERT(pack_count_bound, fire && emit |-> count <= 8'(PackW))
+  `SLP_ASSERT(literals_after_run, fire && (lit_len_q != '0) && !any |-> run_q == '0)
+
+endmodule

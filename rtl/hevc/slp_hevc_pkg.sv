@@ -1,0 +1,694 @@
+package slp_hevc_pkg;
+
+  import slp_pkg::*;
+
+  localparam int unsigned SbIdxW = 6;
+  localparam int unsigned RemAccW = 18;
+  localparam int unsigned RemCountW = 5;
+
+  // up-right diagonal scans, entry i is {y, x}
+  localparam logic [3:0][1:0] Diag2 = {2'h3, 2'h1, 2'h2, 2'h0};
+
+  localparam logic [15:0][3:0] Diag4 = {
+    4'hf, 4'hb, 4'he, 4'h7, 4'ha, 4'hd, 4'h3, 4'h6, 4'h9, 4'hc, 4'h2, 4'h5, 4'h8, 4'h1, 4'h4, 4'h0
+  };
+
+  localparam logic [63:0][5:0] Diag8 = {
+    6'h3f,
+    6'h37,
+    6'h3e,
+    6'h2f,
+    6'h36,
+    6'h3d,
+    6'h27,
+    6'h2e,
+    6'h35,
+    6'h3c,
+    6'h1f,
+    6'h26,
+    6'h2d,
+    6'h34,
+    6'h3b,
+    6'h17,
+    6'h1e,
+    6'h25,
+    6'h2c,
+    6'h33,
+    6'h3a,
+    6'h0f,
+    6'h16,
+    6'h1d,
+    6'h24,
+    6'h2b,
+    6'h32,
+    6'h39,
+    6'h07,
+    6'h0e,
+    6'h15,
+    6'h1c,
+    6'h23,
+    6'h2a,
+    6'h31,
+    6'h38,
+    6'h06,
+    6'h0d,
+    6'h14,
+    6'h1b,
+    6'h22,
+    6'h29,
+    6'h30,
+    6'h05,
+    6'h0c,
+    6'h13,
+    6'h1a,
+    6'h21,
+    6'h28,
+    6'h04,
+    6'h0b,
+    6'h12,
+    6'h19,
+    6'h20,
+    6'h03,
+    6'h0a,
+    6'h11,
+    6'h18,
+    6'h02,
+    6'h09,
+    6'h10,
+    6'h01,
+    6'h08,
+    6'h00
+  };
+
+  // inverse diagonal scans, entry {y, x} is the scan index
+  localparam logic [3:0][1:0] Diag2Inv = {2'd3, 2'd1, 2'd2, 2'd0};
+
+  localparam logic [15:0][3:0] Diag4Inv = {
+    4'd15,
+    4'd13,
+    4'd10,
+    4'd6,
+    4'd14,
+    4'd11,
+    4'd7,
+    4'd3,
+    4'd12,
+    4'd8,
+    4'd4,
+    4'd1,
+    4'd9,
+    4'd5,
+    4'd2,
+    4'd0
+  };
+
+  localparam logic [63:0][5:0] Diag8Inv = {
+    6'd63,
+    6'd61,
+    6'd58,
+    6'd54,
+    6'd49,
+    6'd43,
+    6'd36,
+    6'd28,
+    6'd62,
+    6'd59,
+    6'd55,
+    6'd50,
+    6'd44,
+    6'd37,
+    6'd29,
+    6'd21,
+    6'd60,
+    6'd56,
+    6'd51,
+    6'd45,
+    6'd38,
+    6'd30,
+    6'd22,
+    6'd15,
+    6'd57,
+    6'd52,
+    6'd46,
+    6'd39,
+    6'd31,
+    6'd23,
+    6'd16,
+    6'd10,
+    6'd53,
+    6'd47,
+    6'd40,
+    6'd32,
+    6'd24,
+    6'd17,
+    6'd11,
+    6'd6,
+    6'd48,
+    6'd41,
+    6'd33,
+    6'd25,
+    6'd18,
+    6'd12,
+    6'd7,
+    6'd3,
+    6'd42,
+    6'd34,
+    6'd26,
+    6'd19,
+    6'd13,
+    6'd8,
+    6'd4,
+    6'd1,
+    6'd35,
+    6'd27,
+    6'd20,
+    6'd14,
+    6'd9,
+    6'd5,
+    6'd2,
+    6'd0
+  };
+
+  // sigCtx of a 4x4 block by raster position
+  localparam logic [15:0][3:0] CtxIdxMap = {
+    4'd8, 4'd8, 4'd7, 4'd7, 4'd8, 4'd8, 4'd6, 4'd6, 4'd5, 4'd4, 4'd3, 4'd2, 4'd5, 4'd4, 4'd1, 4'd0
+  };
+
+  // what each outstanding decoder request was, oldest first
+  typedef enum logic [3:0] {
+    DescLastX = 4'd0,
+    DescLastY = 4'd1,
+    DescSuffix = 4'd2,
+    DescCsbf = 4'd3,
+    DescAlt = 4'd4,
+    DescSig = 4'd5,
+    DescGt1 = 4'd6,
+    DescGt2 = 4'd7,
+    DescSign = 4'd8,
+    DescRem = 4'd9
+  } slp_hevc_desc_e;
+
+  typedef struct packed {
+    slp_hevc_desc_e kind;
+    logic start;
+    logic blk_id;
+    slp_resid_t resid;
+    logic [SbIdxW-1:0] sb;
+    logic [3:0] pos;
+    logic [2:0] count;
+    logic dc_var;
+    logic [2:0] skip;
+    logic [15:0] done_mask;
+  } slp_hevc_desc_t;
+
+  // coeff_abs_level_remaining parse state between bypass bins
+  typedef struct packed {
+    logic done;
+    logic err;
+    logic suffix;
+    logic [4:0] ones;
+    logic [4:0] left;
+    logic [2:0] rice;
+    logic [RemCountW-1:0] idx;
+    logic [RemAccW-1:0] acc;
+  } slp_rem_state_t;
+
+  // remaining levels of one sub-block: an optional base-3 level first, then
+  // base-2 levels, then base-1 levels
+  typedef struct packed {
+    logic [RemCountW-1:0] count;
+    logic has3;
+    logic [3:0] twos;
+  } slp_rem_plan_t;
+
+  // a finished coeff_abs_level_remaining before its value is formed
+  typedef struct packed {
+    logic [4:0] ones;
+    logic [2:0] rice;
+    logic [RemAccW-1:0] acc;
+  } slp_rem_raw_t;
+
+  // one decoded sub-block: flags and signs by rank (rank 0 is the highest scan
+  // position), remaining levels by their order in the bitstream
+  typedef struct packed {
+    logic [15:0] sig;
+    logic [4:0] sig_count;
+    logic [7:0] gt1;
+    logic [2:0] g2_rank;
+    logic gt2;
+    logic [15:0] sign;
+    logic hidden;
+    logic [1:0] scan_idx;
+  } slp_hevc_sb_t;
+
+  // encoder work items in coding order
+  typedef enum logic [1:0] {
+    ItemSb = 2'd0,
+    ItemEmpty = 2'd1,
+    ItemZero = 2'd2
+  } slp_hevc_item_e;
+
+  // one item from the record reader: a listed sub-block with its coefficients in raster
+  // order, one or two empty sub-blocks, or an empty sub-block 0
+  typedef struct packed {
+    slp_hevc_item_e kind;
+    logic two;
+    logic [SbIdxW-1:0] sb;
+    logic has_last;
+    logic has_csbf;
+    logic blk_end;
+    logic [2:0] log2_size;
+    logic [1:0] c_idx;
+    logic [1:0] scan_idx;
+    logic hiding;
+    logic [63:0] csbf;
+    logic [15:0][15:0] coef;
+  } slp_hevc_item_t;
+
+  // a prepared item: flags by scan position or by rank, levels by rank
+  typedef struct packed {
+    slp_hevc_item_e kind;
+    logic two;
+    logic [SbIdxW-1:0] sb;
+    logic has_last;
+    logic has_csbf;
+    logic blk_end;
+    logic [2:0] log2_size;
+    logic [1:0] c_idx;
+    logic [1:0] scan_idx;
+    logic [63:0] csbf;
+    logic [3:0] x_prefix;
+    logic [3:0] y_prefix;
+    logic [2:0] x_sfx_len;
+    logic [2:0] y_sfx_len;
+    logic [2:0] x_sfx;
+    logic [2:0] y_sfx;
+    logic [3:0] sig_start;
+    logic sig_none;
+    logic dc_inferred;
+    logic [15:0] sig;
+    logic [4:0] sig_count;
+    logic [7:0] gt1;
+    logic [2:0] g2_rank;
+    logic gt2;
+    logic [15:0] sign;
+    logic [4:0] sign_count;
+    logic [15:0] need;
+    logic [15:0][15:0] level;
+  } slp_hevc_prep_t;
+
+  // decoded state that the request side reads back, all registered
+  typedef struct packed {
+    logic blk_id;
+    logic pfx_done;
+    logic [3:0] x_prefix;
+    logic [3:0] y_prefix;
+    logic last_ready;
+    logic [SbIdxW-1:0] last_sb;
+    logic [3:0] last_pos;
+    logic [63:0] csbf;
+    logic [SbIdxW-1:0] sb;
+    logic sig_done;
+    logic [4:0] sig_count;
+    logic hidden;
+    logic gt_done;
+    slp_rem_plan_t plan;
+    slp_rem_state_t rem;
+  } slp_hevc_rs_t;
+
+  // position of scan index i in a square of side 1 << log2_side (0 to 3), as {y, x}
+  function automatic logic [5:0] scan_pos(input logic [1:0] log2_side, input logic [1:0] scan_idx,
+                                          input logic [5:0] i);
+    logic [5:0] pos;
+    pos = '0;
+    case (log2_side)
+      2'd0: pos = '0;
+      2'd1: begin
+        case (scan_idx)
+          2'd1: pos = {2'b0, i[1], 2'b0, i[0]};
+          2'd2: pos = {2'b0, i[0], 2'b0, i[1]};
+          default: pos = {2'b0, Diag2[i[1:0]][1], 2'b0, Diag2[i[1:0]][0]};
+        endcase
+      end
+      2'd2: begin
+        case (scan_idx)
+          2'd1: pos = {1'b0, i[3:2], 1'b0, i[1:0]};
+          2'd2: pos = {1'b0, i[1:0], 1'b0, i[3:2]};
+          default: pos = {1'b0, Diag4[i[3:0]][3:2], 1'b0, Diag4[i[3:0]][1:0]};
+        endcase
+      end
+      default: begin
+        case (scan_idx)
+          2'd1: pos = i;
+          2'd2: pos = {i[2:0], i[5:3]};
+          default: pos = Diag8[i];
+        endcase
+      end
+    endcase
+    return pos;
+  endfunction
+
+  // scan index of position (x, y) in a square of side 1 << log2_side
+  function automatic logic [5:0] scan_index(input logic [1:0] log2_side, input logic [1:0] scan_idx,
+                                            input logic [2:0] x, input logic [2:0] y);
+    logic [5:0] idx;
+    idx = '0;
+    case (log2_side)
+      2'd0: idx = '0;
+      2'd1: begin
+        case (scan_idx)
+          2'd1: idx = {4'b0, y[0], x[0]};
+          2'd2: idx = {4'b0, x[0], y[0]};
+          default: idx = {4'b0, Diag2Inv[{y[0], x[0]}]};
+        endcase
+      end
+      2'd2: begin
+        case (scan_idx)
+          2'd1: idx = {2'b0, y[1:0], x[1:0]};
+          2'd2: idx = {2'b0, x[1:0], y[1:0]};
+          default: idx = {2'b0, Diag4Inv[{y[1:0], x[1:0]}]};
+        endcase
+      end
+      default: begin
+        case (scan_idx)
+          2'd1: idx = {y, x};
+          2'd2: idx = {x, y};
+          default: idx = Diag8Inv[{y, x}];
+        endcase
+      end
+    endcase
+    return idx;
+  endfunction
+
+  // raster index (y * 4 + x) of scan position n in a 4x4 sub-block
+  function automatic logic [3:0] raster4(input logic [1:0] scan_idx, input logic [3:0] n);
+    case (scan_idx)
+      2'd1: return n;
+      2'd2: return {n[1:0], n[3:2]};
+      default: return Diag4[n];
+    endcase
+  endfunction
+
+  // bit of sub-block (x, y) in a map of side 1 << log2_side
+  function automatic logic [5:0] map_bit(input logic [1:0] log2_side, input logic [2:0] x,
+                                         input logic [2:0] y);
+    logic [5:0] idx;
+    case (log2_side)
+      2'd0: idx = '0;
+      2'd1: idx = {4'b0, y[0], x[0]};
+      2'd2: idx = {2'b0, y[1:0], x[1:0]};
+      default: idx = {y, x};
+    endcase
+    return idx;
+  endfunction
+
+  // coded_sub_block_flag of the right and below neighbours, right in bit 0
+  function automatic logic [1:0] csbf_nbr(input logic [63:0] map, input logic [1:0] log2_side,
+                                          input logic [5:0] pos);
+    logic [2:0] x;
+    logic [2:0] y;
+    logic [2:0] last;
+    logic [1:0] nbr;
+    x = pos[2:0];
+    y = pos[5:3];
+    last = 3'((1 << log2_side) - 1);
+    nbr[0] = (x != last) && map[map_bit(log2_side, x+3'd1, y)];
+    nbr[1] = (y != last) && map[map_bit(log2_side, x, y+3'd1)];
+    return nbr;
+  endfunction
+
+  function automatic logic [CtxW-1:0] csbf_ctx(input logic [1:0] c_idx, input logic [1:0] nbr);
+    return CtxW'(HevcCsbf) + CtxW'(nbr != 2'b00) + ((c_idx != 2'd0) ? CtxW'(2) : CtxW'(0));
+  endfunction
+
+  // sig_coeff_flag context of scan position n in sub-block pos ({y, x})
+  function automatic logic [CtxW-1:0] sig_ctx(input logic [2:0] log2_size, input logic [1:0] c_idx,
+                                              input logic [1:0] scan_idx, input logic [5:0] pos,
+                                              input logic [3:0] n, input logic [1:0] nbr);
+    logic [3:0] rast;
+    logic [1:0] xp;
+    logic [1:0] yp;
+    logic [2:0] xy;
+    logic [4:0] sig;
+    rast = raster4(scan_idx, n);
+    xp   = rast[1:0];
+    yp   = rast[3:2];
+    xy   = {1'b0, xp} + {1'b0, yp};
+    if (log2_size == 3'd2) begin
+      sig = {1'b0, CtxIdxMap[rast]};
+    end else if (pos == 6'd0 && rast == 4'd0) begin
+      sig = 5'd0;
+    end else begin
+      case (nbr)
+        2'b00:   sig = (xy == 3'd0) ? 5'd2 : (xy < 3'd3) ? 5'd1 : 5'd0;
+        2'b01:   sig = (yp == 2'd0) ? 5'd2 : (yp == 2'd1) ? 5'd1 : 5'd0;
+        2'b10:   sig = (xp == 2'd0) ? 5'd2 : (xp == 2'd1) ? 5'd1 : 5'd0;
+        default: sig = 5'd2;
+      endcase
+      if (c_idx == 2'd0) begin
+        if (pos != 6'd0) begin
+          sig = sig + 5'd3;
+        end
+        if (log2_size == 3'd3) begin
+          sig = sig + ((scan_idx == 2'd0) ? 5'd9 : 5'd15);
+        end else begin
+          sig = sig + 5'd21;
+        end
+      end else begin
+        sig = sig + ((log2_size == 3'd3) ? 5'd9 : 5'd12);
+      end
+    end
+    return CtxW'(HevcSig) + CtxW'(sig) + ((c_idx != 2'd0) ? CtxW'(27) : CtxW'(0));
+  endfunction
+
+  // last_sig_coeff prefix context of bin b
+  function automatic logic [CtxW-1:0] last_ctx(input logic [2:0] log2_size, input logic [1:0] c_idx,
+                                               input logic is_y, input logic [3:0] b);
+    logic [4:0] offset;
+    logic [3:0] inc;
+    if (c_idx == 2'd0) begin
+      offset = 5'd3 * {2'b0, log2_size - 3'd2} + {4'b0, log2_size == 3'd5};
+      inc = b >> ((log2_size + 3'd1) >> 2);
+    end else begin
+      offset = 5'd15;
+      inc = b >> (log2_size - 3'd2);
+    end
+    return (is_y ? CtxW'(HevcLastY) : CtxW'(HevcLastX)) + CtxW'(offset) + CtxW'(inc);
+  endfunction
+
+  function automatic logic [CtxW-1:0] gt1_ctx(input logic [1:0] c_idx, input logic [1:0] ctx_set,
+                                              input logic [1:0] g1);
+    return CtxW'(HevcGt1) + ((c_idx != 2'd0) ? CtxW'(16) : CtxW'(0)) + CtxW'({ctx_set, g1});
+  endfunction
+
+  function automatic logic [CtxW-1:0] gt2_ctx(input logic [1:0] c_idx, input logic [1:0] ctx_set);
+    return CtxW'(HevcGt2) + ((c_idx != 2'd0) ? CtxW'(4) : CtxW'(0)) + CtxW'(ctx_set);
+  endfunction
+
+  // second bin of a regular pair: the same context needs the updated state
+  function automatic slp_next_e next_mode(input logic valid, input logic [CtxW-1:0] first,
+                                          input logic [CtxW-1:0] second);
+    if (!valid) begin
+      return NextNone;
+    end
+    return (first == second) ? NextSame : NextIndex;
+  endfunction
+
+  // regular request, same next modes for both summaries
+  function automatic slp_bin_req_t regular_req(input slp_cond_e cond, input logic [CtxW-1:0] ctx,
+                                               input logic second0, input logic [CtxW-1:0] ctx0,
+                                               input logic second1, input logic [CtxW-1:0] ctx1);
+    slp_bin_req_t req;
+    req = '0;
+    req.kind = BinRegular;
+    req.cond = cond;
+    req.sel = SelNone;
+    req.ctx_a[0] = ctx;
+    req.ctx_a[1] = ctx;
+    req.ctx_b[0] = ctx0;
+    req.ctx_b[1] = ctx1;
+    for (int s = 0; s < 2; s++) begin
+      req.next[s][0] = next_mode(second0, ctx, ctx0);
+      req.next[s][1] = next_mode(second1, ctx, ctx1);
+    end
+    req.count = 3'd1;
+    return req;
+  endfunction
+
+  function automatic slp_bin_req_t bypass_req(input logic [2:0] count);
+    slp_bin_req_t req;
+    req = '0;
+    req.kind = BinBypass;
+    req.cond = CondAlways;
+    req.count = count;
+    for (int p = 0; p < 16; p++) begin
+      req.commit[p] = count;
+    end
+    return req;
+  endfunction
+
+  function automatic logic [1:0] rem_base(input logic has3, input logic [3:0] twos,
+                                          input logic [RemCountW-1:0] idx);
+    if (has3 && idx == '0) begin
+      return 2'd3;
+    end
+    if (idx < RemCountW'(has3) + RemCountW'(twos)) begin
+      return 2'd2;
+    end
+    return 2'd1;
+  endfunction
+
+  function automatic slp_rem_state_t rem_start(input logic [RemCountW-1:0] count);
+    slp_rem_state_t st;
+    st = '0;
+    st.done = (count == '0);
+    return st;
+  endfunction
+
+  // value of a finished coeff_abs_level_remaining, saturated to 16 bits
+  function automatic logic [15:0] rem_value(input logic [4:0] ones, input logic [2:0] rice,
+                                            input logic [RemAccW-1:0] acc);
+    logic [21:0] value;
+    if (ones < 5'd3) begin
+      value = (22'(ones) << rice) + 22'(acc);
+    end else begin
+      value = (((22'd1 << (ones - 5'd3)) + 22'd2) << rice) + 22'(acc);
+    end
+    return (value > 22'hffff) ? 16'hffff : value[15:0];
+  endfunction
+
+  // one bypass bin of the remaining-level phase; finished reports a completed value
+  function automatic slp_rem_state_t rem_step(input slp_rem_state_t st, input slp_rem_plan_t plan,
+                                              input logic bin, output logic finished,
+                                              output slp_rem_raw_t raw);
+    slp_rem_state_t nx;
+    logic [4:0] len;
+    logic [1:0] base;
+    logic grow;
+    nx = st;
+    finished = 1'b0;
+    raw = '0;
+    len = (st.ones < 5'd3) ? 5'(st.rice) : st.ones - 5'd3 + 5'(st.rice);
+    if (st.done) begin
+      return nx;
+    end
+    if (!st.suffix) begin
+      if (bin) begin
+        if (st.ones == 5'(HevcRemPrefixMax)) begin
+          nx.err = 1'b1;
+        end else begin
+          nx.ones = st.ones + 5'd1;
+        end
+      end else if (len == '0) begin
+        finished = 1'b1;
+      end else begin
+        nx.suffix = 1'b1;
+        nx.left = len;
+        nx.acc = '0;
+      end
+    end else begin
+      nx.acc   = {st.acc[RemAccW-2:0], bin};
+      nx.left  = st.left - 5'd1;
+      finished = (st.left == 5'd1);
+    end
+    if (finished) begin
+      raw.ones = nx.ones;
+      raw.rice = st.rice;
+      raw.acc = nx.acc;
+
+      // the rice parameter grows when base + value > 3 << rice; a prefix of three
+      // or more ones always makes the level large enough
+      base = rem_base(plan.has3, plan.twos, st.idx);
+      grow = (nx.ones >= 5'd3) ||
+          ({2'b0, nx.acc[4:0]} + 7'(base) > (7'(5'd3 - nx.ones) << st.rice));
+      nx.rice = (grow && st.rice != 3'd4) ? st.rice + 3'd1 : st.rice;
+      nx.idx = st.idx + 1'b1;
+      nx.suffix = 1'b0;
+      nx.ones = '0;
+      nx.left = '0;
+      nx.acc = '0;
+      nx.done = (st.idx + 1'b1 == plan.count);
+    end
+    return nx;
+  endfunction
+
+  // last_sig_coeff prefix of a coordinate
+  function automatic logic [3:0] last_prefix(input logic [4:0] v);
+    if (v < 5'd4) begin
+      return 4'(v);
+    end
+    if (v[4]) begin
+      return {3'd4, v[3]};
+    end
+    if (v[3]) begin
+      return {3'd3, v[2]};
+    end
+    return {3'd2, v[1]};
+  endfunction
+
+  // bins of coeff_abs_level_remaining, first bin in bit 31; values up to 32767 fit
+  function automatic logic [37:0] rem_bins(input logic [15:0] v, input logic [2:0] rice);
+    logic [15:0] q;
+    logic [15:0] m;
+    logic [ 4:0] exp;
+    logic [ 4:0] ones;
+    logic [ 4:0] len;
+    logic [15:0] suffix;
+    logic [ 5:0] total;
+    logic [31:0] bits;
+    q   = v >> rice;
+    exp = '0;
+    if (q < 16'd4) begin
+      ones = 5'(q);
+      len = 5'(rice);
+      suffix = v & ((16'd1 << rice) - 16'd1);
+    end else begin
+      m = q - 16'd2;
+      for (int b = 1; b < 16; b++) begin
+        if (m[b]) begin
+          exp = 5'(b);
+        end
+      end
+      ones = exp + 5'd3;
+      len = exp + 5'(rice);
+      suffix = v - (((16'd1 << exp) + 16'd2) << rice);
+    end
+    total = 6'(ones) + 6'd1 + 6'(len);
+    bits  = ((32'd1 << ones) - 32'd1) << (len + 5'd1);
+    bits  = (bits | 32'(suffix)) << (6'd32 - total);
+    return {total, bits};
+  endfunction
+
+  // commit counts of a bypass group of four whose first skip bins are signs
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the finished flag and raw value of each step serve the result side only
+  function automatic void rem_group(input slp_rem_state_t st, input slp_rem_plan_t plan,
+                                    input logic [2:0] skip, output logic [15:0][2:0] commit,
+                                    output logic [15:0] done_mask,
+                                    output slp_rem_state_t ones_state);
+    slp_rem_state_t cur;
+    logic finished;
+    slp_rem_raw_t raw;
+    logic [2:0] used;
+    ones_state = st;
+    for (int p = 0; p < 16; p++) begin
+      cur  = st;
+      used = '0;
+      for (int b = 0; b < 4; b++) begin
+        if (3'(b) < skip) begin
+          used = used + 3'd1;
+        end else if (!cur.done) begin
+          used = used + 3'd1;
+          cur  = rem_step(cur, plan, p[b], finished, raw);
+        end
+      end
+      commit[p] = used;
+      done_mask[p] = cur.done;
+      if (p == 15) begin
+        ones_state = cur;
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

@@ -43,6 +43,8 @@ module slp_hevc_dec
   slp_rem_raw_t [15:0] sb_rem;
   logic hdr_valid;
   slp_rec_hdr_t hdr;
+  logic hdr_blk_id;
+  logic [1:0] busy_blk;
   logic [5:0] rec_used;
   logic bad_req;
   slp_err_ev_t res_err;
@@ -72,6 +74,7 @@ module slp_hevc_dec
       .take_o         (take),
       .rs_i           (rs),
       .rec_used_i     (rec_used),
+      .busy_blk_o     (busy_blk),
       .bad_req_o      (bad_req),
       .idle_o         (req_idle)
   );
@@ -90,6 +93,7 @@ module slp_hevc_dec
       .sb_rem_o     (sb_rem),
       .hdr_valid_o  (hdr_valid),
       .hdr_o        (hdr),
+      .hdr_blk_id_o (hdr_blk_id),
       .err_o        (res_err),
       .idle_o       (res_idle)
   );
@@ -105,6 +109,8 @@ module slp_hevc_dec
       .sb_rem_i       (sb_rem),
       .hdr_valid_i    (hdr_valid && !halt),
       .hdr_i          (hdr),
+      .hdr_blk_id_i   (hdr_blk_id),
+      .busy_blk_i     (busy_blk),
       .rec_o          (rec_o),
       .rec_valid_o    (rec_valid_o),
       .rec_ready_i    (rec_ready_i),

@@ -12,6 +12,8 @@ module slp_hevc_dec_rec
     input slp_rem_raw_t [15:0] sb_rem_i,
     input logic hdr_valid_i,
     input slp_rec_hdr_t hdr_i,
+    input logic hdr_blk_id_i,
+    input logic [1:0] busy_blk_i,
     output slp_rec_beat_t rec_o,
     output logic rec_valid_o,
     input logic rec_ready_i,
@@ -33,6 +35,7 @@ module slp_hevc_dec_rec
   slp_rem_raw_t [15:0] a_rem_q;
   logic a_hdr_q;
   slp_rec_hdr_t a_hdr_data_q;
+  logic a_id_q;
 
   // stage v: remaining levels formed
   logic v_valid_q;
@@ -41,6 +44,7 @@ module slp_hevc_dec_rec
   logic [15:0][15:0] v_rem_q;
   logic v_hdr_q;
   slp_rec_hdr_t v_hdr_data_q;
+  logic v_id_q;
 
   // stage b: signed levels by rank
   logic b_valid_q;
@@ -50,6 +54,7 @@ module slp_hevc_dec_rec
   logic [15:0][15:0] b_level_q;
   logic b_hdr_q;
   slp_rec_hdr_t b_hdr_data_q;
+  logic b_id_q;
 
   // stage c: beats in raster order, sent one per cycle
   logic c_valid_q;
@@ -57,6 +62,7 @@ module slp_hevc_dec_rec
   logic [1:0][AxiDataW-1:0] c_beat_q;
   logic c_hdr_q;
   slp_rec_hdr_t c_hdr_data_q;
+  logic c_id_q;
   logic [1:0] c_step_q;
 
   logic [15:0][15:0] level;
@@ -154,9 +160,13 @@ module slp_hevc_dec_rec
     end
   end
 
-  // beat order: two coefficient beats, then the header when the block ends
+  // beat order: two coefficient beats, then the header when the block ends; the header
+  // and done wait until every request of the block, dropped ones too, has its result
   always_comb begin
     push_valid = c_valid_q;
+    if ((c_step_q == 2'd2 || !c_sb_q) && busy_blk_i[c_id_q]) begin
+      push_valid = 1'b0;
+    end
     push_beat = '0;
     c_last = 1'b0;
     case (c_step_q)
@@ -175,7 +185,7 @@ module slp_hevc_dec_rec
         c_last = 1'b1;
       end
     endcase
-    c_last = c_last && push_ready;
+    c_last = c_last && push_ready && push_valid;
   end
 
   assign b_move = b_valid_q && (!c_valid_q || (c_last && push_valid));
@@ -239,7 +249,7 @@ module slp_hevc_dec_rec
         c_sb_q <= b_sb_q;
         c_hdr_q <= b_hdr_q;
         c_step_q <= '0;
-      end else if (c_valid_q && push_ready) begin
+      end else if (push_valid && push_ready) begin
         if (c_last) begin
           c_valid_q <= 1'b0;
         end
@@ -252,22 +262,26 @@ module slp_hevc_dec_rec
   always_ff @(posedge clk_i) begin
     if (sb_valid_i || hdr_valid_i) begin
       a_q <= sb_i;
+      a_id_q <= hdr_blk_id_i;
       a_rem_q <= sb_rem_i;
       a_hdr_data_q <= hdr_i;
     end
     if (a_move) begin
       v_q <= a_q;
+      v_id_q <= a_id_q;
       v_rem_q <= rem_v;
       v_hdr_data_q <= a_hdr_data_q;
     end
     if (v_move) begin
       b_sig_q <= v_q.sig;
+      b_id_q <= v_id_q;
       b_scan_q <= v_q.scan_idx;
       b_level_q <= level;
       b_hdr_data_q <= v_hdr_data_q;
     end
     if (b_move) begin
       c_beat_q <= beat;
+      c_id_q <= b_id_q;
       c_hdr_data_q <= b_hdr_data_q;
     end
   end

@@ -20,6 +20,7 @@ module slp_hevc_dec_req
     output logic take_o,
     input slp_hevc_rs_t rs_i,
     input logic [5:0] rec_used_i,
+    output logic [1:0] busy_blk_o,
     output logic bad_req_o,
     output logic idle_o
 );
@@ -781,6 +782,17 @@ module slp_hevc_dec_req
       end
       ksig_q <= apply_reset.sig_load ? 5'(apply_reset.sig_one) : ksig;
       kgt1_any_q <= kgt1_any && !apply_reset.gt1_clear;
+    end
+  end
+
+  // blocks, by their one-bit id, that still have a request without its result
+  always_comb begin
+    busy_blk_o = '0;
+    if (out_q != 2'd0) begin
+      busy_blk_o[desc_q[0].blk_id] = 1'b1;
+    end
+    if (out_q == 2'd2) begin
+      busy_blk_o[desc_q[1].blk_id] = 1'b1;
     end
   end
 

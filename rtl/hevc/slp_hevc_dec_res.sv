@@ -18,6 +18,7 @@ module slp_hevc_dec_res
     output slp_rem_raw_t [15:0] sb_rem_o,
     output logic hdr_valid_o,
     output slp_rec_hdr_t hdr_o,
+    output logic hdr_blk_id_o,
     output slp_err_ev_t err_o,
     output logic idle_o
 );
@@ -374,6 +375,7 @@ module slp_hevc_dec_res
   end
 
   // sub-block and header out on the cycle the block's state closes
+  assign hdr_blk_id_o = q.blk_id;
   assign sb_valid_o = complete && (fin.sig_count != '0);
   assign hdr_valid_o = complete && (fin.sb == '0);
   assign sb_o.sig = fin.sig;

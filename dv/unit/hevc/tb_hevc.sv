@@ -410,18 +410,6 @@ module tb_hevc;
                    e_req.ctx[0], e_req.ctx[1], e_req.value[3:0]);
         end
       end
-      if (trace && e_exp_done.size() != 0 && cycle < 30000) begin
-        $display(
-            "%0d e: item %b%b s1 %b prep %b%b take %b%b wt %0d bld %0d rq %0d out %b%b byp %b buf %0d seg %0d",
-            cycle, u_enc.item_valid_q, u_enc.item_ready, u_enc.u_prep.s1_valid_q, u_enc.prep_valid,
-            u_enc.prep_ready, u_enc.u_emit.walk_take, u_enc.u_emit.bld_take,
-            u_enc.u_emit.walk_total, u_enc.u_emit.bld_q, u_enc.u_emit.rq_count_q, e_req_valid,
-            e_req_ready, u_enc.u_emit.byp_mode_q, u_enc.u_emit.buf_count_q, u_enc.u_emit.seg_count);
-        $display("   rq0 %b rq1 %b req_valid %b load %b pop %0d push %0d wb %b %b ptr %0d",
-                 u_enc.u_emit.rq_q[0], u_enc.u_emit.rq_q[1], u_enc.u_emit.req_valid,
-                 u_enc.u_emit.load, u_enc.u_emit.rq_pop, u_enc.u_emit.walk_push,
-                 u_enc.u_emit.walk_bin[0], u_enc.u_emit.walk_bin[1], u_enc.u_emit.ptr_q);
-      end
       if (trace && u_enc.u_emit.bld_take) begin
         $display("%0d take kind %0d sb %0d sig %b count %0d signs %0d need %b", cycle,
                  u_enc.u_emit.prep_i.kind, u_enc.u_emit.prep_i.sb, u_enc.u_emit.prep_i.sig,

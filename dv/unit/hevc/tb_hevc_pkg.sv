@@ -1,5 +1,5 @@
-// Behavioral H.265 residual_coding for the walk testbench, written from the
-// standard's syntax and binarization text (7.3.8.11, 9.3.3 and 9.3.4.2).
+// Written from ITU-T H.265, 7.3.8.11 (residual_coding), 9.3.3 (binarizations)
+// and 9.3.4.2 (ctxInc derivation).
 package tb_hevc_pkg;
 
   import slp_pkg::*;

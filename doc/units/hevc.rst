@@ -1,0 +1,313 @@
+H.265 residual walk
+===================
+
+``slp_hevc_dec`` and ``slp_hevc_enc`` code residual_coding of ITU-T H.265
+(version 1, without transform skip and the range extensions) for transform
+blocks of 4x4 to 32x32, one residual request at a time and in request order.
+Both follow the syntax of section 7.3.8.11 with the binarizations of 9.3.3
+and the ctxInc rules of 9.3.4.2. Scan tables, context indices and the parser
+of coeff_abs_level_remaining are in the package ``slp_hevc_pkg``, which both
+walks share.
+
+Context indices
+---------------
+
+Contexts are indices in the packed H.265 map of ``slp_pkg``. Chroma means
+``c_idx`` 1 or 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Element
+     - Context index
+   * - last_sig_coeff_x_prefix, last_sig_coeff_y_prefix
+     - ``HevcLastX`` or ``HevcLastY`` + offset + (bin >> shift); luma offset
+       3 (log2 size - 2) + ((log2 size - 1) >> 2) and shift
+       (log2 size + 1) >> 2; chroma offset 15 and shift log2 size - 2
+   * - coded_sub_block_flag
+     - ``HevcCsbf`` + min(right + below, 1), + 2 for chroma
+   * - sig_coeff_flag
+     - ``HevcSig`` + sigCtx, + 27 for chroma
+   * - coeff_abs_level_greater1_flag
+     - ``HevcGt1`` + 4 ctxSet + min(3, greater1Ctx), + 16 for chroma
+   * - coeff_abs_level_greater2_flag
+     - ``HevcGt2`` + ctxSet, + 4 for chroma
+
+ctxSet is 2 for a luma sub-block other than sub-block 0 and 0 otherwise, plus
+1 when the previous sub-block that coded greater1 flags had one equal to 1.
+greater1Ctx starts at 1 in each sub-block, becomes 0 after a flag of 1 and
+grows by one after a flag of 0. A scan index of 1 or 2 is followed for every
+block size, so 16x16 and 32x32 blocks scan their sub-blocks horizontally or
+vertically when asked to.
+
+Decoder
+-------
+
+The decoder has a request side, a result side and a record stage. The request
+side (``slp_hevc_dec_req``) forms one ``slp_bin_req_t`` per cycle. It keeps
+what each outstanding request was in a two-entry queue and issues a request
+only when at most one earlier request is still without its result, counting a
+result that arrives in the same cycle as known. The one unknown result is
+covered by ``cond``, ``sel`` and ``next``, so the engine gets a request every
+cycle when its result latency is two cycles. The result side
+(``slp_hevc_dec_res``) applies every result to the decoded state of the block,
+and the record stage (``slp_hevc_dec_rec``) forms the coefficients.
+
+The walk takes every result that arrives while it has a request outstanding as
+its own. A request on offer stays unchanged until the engine takes it, even if
+a result arrives meanwhile, because every request is valid for all outcomes of
+the results it was formed without.
+
+.. list-table:: Decoder requests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Syntax
+     - Requests
+   * - last position prefixes
+     - TR bins two per request, bin 2k with ``next[v=1]`` to bin 2k+1; the
+       first group ``CondAlways`` and later groups ``CondOnes``. Groups stop
+       once a result shows the end of the prefix, so at most one dropped
+       group follows each prefix. The y prefix starts after the x prefix has
+       ended or reached cMax.
+   * - last position suffixes
+     - after both prefix values are decoded, x then y suffix bits in bypass
+       groups of up to four that commit every bin
+   * - coded_sub_block_flag
+     - one regular bin; the next request is the alternative group described
+       below, issued before the flag is known
+   * - alternative group
+     - ``SelLast`` on the flag of sub-block *i*: 1 selects sig_coeff_flag 15
+       and 14 of sub-block *i*, 0 selects coded_sub_block_flag of sub-block
+       *i*-1 alone, or sig_coeff_flag 15 alone when *i*-1 is sub-block 0. A
+       run of empty sub-blocks therefore costs one request each.
+   * - sig_coeff_flag
+     - pairs on the flags' own contexts (``NextSame`` when both share one).
+       The pair (1, 0) of a sub-block with a decoded flag and no known 1 uses
+       ``SelAny`` on the pair before it: the 0 at position 0 is inferred
+       when every flag was 0. The last sub-block starts after the last
+       position, sub-block 0 at 15, others at 13 after the alternative group.
+   * - coeff_abs_level_greater1_flag
+     - pairs. Group 0 uses greater1Ctx 1 and, for its second bin, 2 after a
+       0 or 0 after a 1. Later groups use context 0 once a 1 is known, and
+       otherwise ``SelAny`` between greater1Ctx 3 (then 3 or 0 for the
+       second bin) and 0. When the last significance pair is still open,
+       group 0 takes its second bin by ``SelAny`` (one flag known) or
+       ``SelLast`` (none known, pair (1, 0) with inference).
+   * - coeff_abs_level_greater2_flag
+     - ``CondAlways`` when a greater1 flag of 1 is known, ``CondOnes`` when
+       the open last greater1 group has a single bin, otherwise issued once
+       the last group is known
+   * - sign_coeff_flag
+     - bypass groups of four that commit every bin; the hidden sign is not
+       coded. The last group also carries the first remaining-level bins
+       when their count is known.
+   * - coeff_abs_level_remaining
+     - bypass groups of four. The commit table parses the sixteen patterns
+       from the decoded state across level boundaries and stops where the
+       sub-block's last level ends. A ``CondOnes`` group follows each group
+       from its all-ones state. When a result is neither all ones nor the
+       end, the next group is formed from the decoded state one cycle later.
+
+The remaining-level parser counts prefix ones u, then reads r suffix bits if
+u is at most 3 and u - 3 + r bits otherwise. The level is (u << r) + suffix
+or ((1 << (u - 3)) + 2) << r + suffix. The base levels of the remaining
+values of a sub-block are 3 for the first greater1 flag of 1 when its
+greater2 flag is 1, then 2 for the other greater1 flags of 1, then 1 for the
+coefficients after the eighth. The Rice parameter starts at 0 in each
+sub-block and grows by one, up to 4, after a level above 3 << r.
+
+The next block's first request is issued in the cycle after the previous
+block's last request, or in the cycle its last result shows the end when the
+last request was a remaining-level group. A block completes on the result
+side with the result that brings its sub-block 0 to an end.
+
+Records
+~~~~~~~
+
+Each sub-block that holds a nonzero coefficient is written as two beats of
+sixteen 16-bit coefficients in raster order of the 4x4 sub-block
+(coefficient *n* in bits 16 *n* + 15 to 16 *n* of beat *n* / 8), in
+decoding order, followed by the header beat with ``hdr`` set.
+
+.. list-table:: Header fields written by the decoder
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - ``magic``, ``standard``, ``cbf``
+     - 0xB, 1, 1
+   * - ``tq_bypass``, ``c_idx``, ``scan_idx``, ``blk_tag``
+     - from the residual request
+   * - ``size_or_cat``
+     - log2 size
+   * - ``sb_count``
+     - sub-blocks written
+   * - ``bitmap``
+     - bit ``ys * (size / 4) + xs`` of every sub-block written
+   * - others
+     - 0
+
+The record stage takes a finished sub-block in four steps (remaining values,
+levels by rank with the hidden sign, positions in raster order, beats). The
+hidden sign is negative when the sum of the sub-block's levels is odd. The
+header beat and ``done_valid_o`` wait until every request of the block,
+including dropped ones, has its result. ``done_valid_o`` pulses in the cycle
+the header beat enters the 16-beat output queue, with ``done_cbf_o`` 1 and
+``done_sb_count_o``. The request side issues only while the queue and the
+record stage can hold three beats for every request that may still close a
+sub-block.
+
+Stall causes
+~~~~~~~~~~~~
+
+The request side is idle when more than one result is outstanding, and in
+these cases:
+
+* the last position, for one cycle after each prefix and until the decoded
+  last position is registered;
+* the first remaining-level group of a sub-block with few signs, until the
+  greater2 result is registered;
+* a remaining-level group whose result is neither all ones nor the end: the
+  dropped ``CondOnes`` group and one cycle for the decoded state;
+* the greater2 flag, when the last greater1 group of a sub-block without a
+  known 1 has two bins;
+* record backpressure, when the output queue fills.
+
+Errors
+~~~~~~
+
+The first error raises ``err_o`` for one cycle. The walk then issues no new
+request and writes no further record until ``abort_i``.
+
+.. list-table:: Decoder errors
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Code
+     - Condition
+   * - ``ErrEgkPrefix``
+     - an 18th prefix one of coeff_abs_level_remaining; 17 ones with Rice
+       parameter 0 is the longest prefix of a legal level
+   * - ``ErrLevelRange``
+     - a coefficient above 32767 or below -32768, after the hidden sign; the
+       sub-block holding it is not written
+   * - ``ErrLastPos``
+     - a last position outside the block. The TR prefix is bounded by cMax
+       and the largest prefix with its suffix reaches size - 1 exactly, so a
+       bitstream cannot cause it. The check guards the walk.
+   * - ``ErrRequest``
+     - a residual request with ``log2_size`` outside 2 to 5, ``c_idx`` 3 or
+       ``scan_idx`` 3; the handshake completes and the request is dropped
+
+Encoder
+-------
+
+The encoder reads the block's record packet from ``rin_i``: the header beat,
+then two beats for each listed sub-block. It codes from the sub-block of the
+last position down to sub-block 0. A listed sub-block is coded from its
+beats, an unlisted one with its coded_sub_block_flag of 0, and an unlisted
+sub-block 0 with sixteen significance flags of 0. Two unlisted sub-blocks
+other than sub-block 0 are taken in one step.
+
+Items pass a preparation stage of two cycles (``slp_hevc_enc_prep``: scan
+order, ranks, flags, signs, remaining levels, last position and the record
+checks), then ``slp_hevc_enc_emit``. There a walker writes the item's
+regular bins with their contexts, two per cycle, into an eight-entry queue,
+and a builder writes the item's bypass strings (last position suffixes,
+signs, then two remaining levels per cycle) into a 96-bit buffer. Each
+request carries two regular bins, or one where a bypass string follows, or
+up to four bypass bins of one string. Regular bins pair across syntax
+elements and across empty sub-blocks, and bypass bins run across signs and
+successive remaining levels. ``done_valid_o`` pulses in the cycle the engine
+takes the request that holds the block's last bin, with ``done_cbf_o`` 1 and
+the header's ``sb_count``.
+
+.. list-table:: Encoder input errors
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Code
+     - Condition
+   * - ``ErrRecordField``
+     - a header whose magic is not 0xB, ``standard`` or ``cbf`` is not 1,
+       ``tq_bypass``, ``size_or_cat``, ``c_idx``, ``scan_idx`` or
+       ``blk_tag`` differs from the request, ``sb_count`` is 0 or differs
+       from the bitmap's count, or whose bitmap has a bit outside the block;
+       a beat with ``count`` other than 16 or ``lo`` other than 0
+   * - ``ErrRecordEmpty``
+     - a listed sub-block whose sixteen coefficients are 0
+   * - ``ErrSignParity``
+     - a sub-block in which sign hiding applies whose first coefficient in
+       scan order has a sign that differs from the parity of its levels
+   * - ``ErrRecordUnderrun``
+     - a beat needed after the beat with ``last``, or a final beat without
+       data
+
+Reserved header fields and ``blk_idx`` are not checked. A beat with ``err``
+set is not taken, because the job has already been charged with the bus
+error and its abort follows. Bins of sub-blocks before a bad sub-block may
+already have been issued.
+
+Abort and reset
+---------------
+
+``abort_i`` and ``job_start_i`` clear both walks: requests in flight are
+forgotten, the decoder's queued records are dropped, and the error of the job
+is cleared. Results that arrive without an outstanding request are ignored.
+After an abort the encoder takes and drops the rest of the job's record
+packet, up to the beat with ``last``, before it raises ``idle_o``. Sign
+hiding comes from ``job_cfg_i.sign_hiding`` and applies when
+``tq_bypass`` is 0 and the first and last significant scan positions of a
+sub-block are more than three apart.
+
+Verification
+------------
+
+The unit test ``dv/unit/hevc`` runs both walks against a behavioral
+residual_coding written in the testbench from the standard's text. It gives
+the bins of each block with their contexts, and the record beats. The
+decoder is served those bins by a behavioral engine with random result
+latency (two to five cycles) and backpressure, which applies ``cond``,
+``sel``, ``next`` and the commit tables, fills bypass bins beyond the
+syntax with random values, checks every context and flags ``NextIndex`` on
+the first bin's own context. Records and done responses are compared with
+the blocks. The encoder's requests are compared bin by bin, with random
+record gaps and engine backpressure.
+
+Random blocks cover every size, component and scan, with and without sign
+hiding and transquant bypass. Directed blocks cover a 32x32 block with the
+last coefficient at the final scan position in every scan, the longest legal
+escape (32767 and -32768 coded with 17 prefix ones), sign hiding with first
+and last positions 3 and 4 apart with both parities, a full 4x4 block, a
+lone DC, an inferred DC and an empty sub-block 0. Error jobs cover an 18-one
+prefix, levels of 32769, 32768 and -32769, a bad request, and on the encoder
+a wrong tag, a wrong ``sb_count``, an empty listed sub-block, an underrun, a
+sign parity violation and a bad magic. Aborts and a reset in mid-job are
+each followed by a clean job.
+
+With a two-cycle result latency and no backpressure, on 16x16 and 32x32
+luma blocks, the walks reach these rates (seed 1):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Blocks
+     - Decoder, bins per cycle
+     - Encoder, bins per cycle
+   * - sparse
+     - 1.52
+     - 1.90
+   * - mixed
+     - 1.71
+     - 2.29
+   * - dense
+     - 1.79
+     - 2.69
+
+The decoder issues 0.85 to 0.93 requests per cycle on these blocks. The test
+does not yet use the reference model package, and the rates above include no
+memory or bit-window effects.

@@ -89,15 +89,14 @@ Reset
 -----
 
 The pin reset resets the whole engine, and the AXI4 interconnect must be
-reset with it because outstanding transactions are abandoned. While
-``rst_ni`` is low and for two clock cycles after it rises, ``pready_o``,
+reset with it because outstanding transactions are abandoned. The engine's
+logic leaves reset through two synchronizer stages for the pin reset and two
+more for the engine reset. While ``rst_ni`` is low, ``pready_o``,
 ``axi_arvalid_o``, ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_rready_o``,
 ``axi_bready_o``, ``syn_req_ready_o``, ``syn_rsp_valid_o`` and ``irq_o`` are
-low. An APB access in the first cycle in which ``pready_o`` is high
-completes normally. The syntax port sits behind a second synchronizer stage
-pair and raises ``syn_req_ready_o`` two to three cycles after ``pready_o``; a
-request presented earlier is accepted in the first cycle in which
-``syn_req_ready_o`` is high.
+low, and ``pready_o`` and ``syn_req_ready_o`` rise together in the fifth
+clock cycle after ``rst_ni`` rises. An APB access or a syntax request
+presented earlier waits and completes in that cycle.
 
 A soft reset (``CTRL.SOFT_RESET``) resets the engine without the
 interconnect. The engine first drains the bus: it issues no new burst, sends
@@ -158,7 +157,8 @@ every transfer (no wait states) except during reset.
      - RO
      - 0
      - [0] BUSY, [1] TABLES_VALID, [2] TABLE_LOADING, [3] SOFT_RESET, [4]
-       BUS_HANG, [5] CMPL_ERR, [6] RUNNING, [11:8] CMPL_ERR_SLOT
+       BUS_HANG, [5] CMPL_ERR, [6] RUNNING, [11:8] CMPL_ERR_SLOT (the
+       descriptor slot of the job whose completion write failed)
    * - 0x00C
      - ``IRQ_STATUS``
      - W1C
@@ -248,7 +248,10 @@ every transfer (no wait states) except during reset.
      - completed jobs since reset, wrapping
 
 ``STATUS.BUSY`` is high while a descriptor is being read, a job is prepared,
-runs or completes, or a table load runs. ``STATUS.RUNNING`` is high from a
+runs or completes, or a table load runs, and also while ``CTRL.ENABLE`` is
+set and the ring holds descriptors not yet read. ``CTRL.ENABLE`` gates only
+the reading of descriptors: a job already read still runs or retires after
+``ENABLE`` is cleared, so ``BUSY`` falls once it has completed. ``STATUS.RUNNING`` is high from a
 job's start to its end on the syntax port.
 
 ``CTRL.ABORT`` ends the running job with ``ErrHostAbort``. With no job
@@ -641,7 +644,8 @@ Completion records of 32 bytes go to ``CMPL_BASE + 32 * CMPL_HEAD[3:0]``.
 The ring holds 16 records. When ``CMPL_HEAD - CMPL_TAIL`` is 16 the finished
 job waits and no new job starts until the host advances ``CMPL_TAIL``. An
 error response to a completion write leaves ``CMPL_HEAD`` where it is, sets
-``STATUS.CMPL_ERR`` with the slot in ``STATUS.CMPL_ERR_SLOT``, sets
+``STATUS.CMPL_ERR`` with the job's descriptor slot in
+``STATUS.CMPL_ERR_SLOT``, sets
 ``IRQ_STATUS.CMPL_ERR`` and holds further jobs until ``CTRL.CMPL_ERR_CLEAR``
 is written, after which the record is written again.
 

@@ -109,7 +109,7 @@ module slp_job_fetch
 
   logic unused_fields;
 
-  // descriptor reads are aligned, so every beat is full; the stream field is not needed
+  // descriptor beats are always full because the ring is aligned
   assign unused_fields = ^{desc_beat_i.lo, desc_beat_i.count, bus_err_i.stream};
   assign word = desc_beat_i.data;
   assign ctrl = slp_desc_ctrl_t'(word[0]);
@@ -348,7 +348,7 @@ module slp_job_fetch
   assign table_error_o = ((tbl_state_q == TblWait) && !tbl_busy_i && !tables_valid_i) ||
       (table_load_i && (busy_i || (tbl_state_q != TblIdle)));
 
-  // table stream: the header load and a job's init block never overlap
+  // the header load and a job's initial states never share the table stream
   always_comb begin
     if (tbl_state_q == TblCmd) begin
       tab_cmd_valid_o = !drain_i;

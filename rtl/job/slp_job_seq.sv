@@ -291,7 +291,7 @@ module slp_job_seq
     end
   end
 
-  // closing job: first error, end of the output packet
+  // closing job
   always_comb begin
     cls_merged = cls_q;
     if (!cls_q.not_run && err_valid_i) begin

@@ -425,7 +425,8 @@ module tb_job_env
     if (job_end) begin
       last_end = cycle_count;
     end
-    if (job_start && (last_end != 0) && ((min_gap == 0) || (cycle_count - last_end < min_gap))) begin
+    if (job_start && (last_end != 0) &&
+        ((min_gap == 0) || (cycle_count - last_end < min_gap))) begin
       min_gap = cycle_count - last_end;
     end
   end
@@ -854,7 +855,7 @@ module tb_job_env
     endcase
   endtask
 
-  // take every completion that is ready; with wait_for, wait until that many came
+  // take every completion that is ready, waiting until wait_for of them came
   task automatic collect(input int unsigned wait_for);
     logic [31:0] head;
     int unsigned got;
@@ -1582,7 +1583,7 @@ module tb_job_env
     phase_random(6);
   endtask
 
-  // a slow slave: bus timeout for its job, sticky BUS_HANG
+  // a slow slave times out its job and sets BUS_HANG for good
   task automatic phase_timeout();
     job_t j;
     logic [39:0] at;
@@ -1693,9 +1694,10 @@ module tb_job_env
     phase_timeout();
     phase_hang();
 
-    $display(
-        "tb_job_env(%s): %0d completion records checked, %0d errors, next start %0d cycles after an end at the earliest",
-        Encoder ? "enc" : "dec", checked, errors_o, min_gap);
+    $display("tb_job_env(%s): %0d completion records checked, %0d errors", Encoder ? "enc" : "dec",
+             checked, errors_o);
+    $display("tb_job_env(%s): next job start %0d cycles after a job end at the earliest",
+             Encoder ? "enc" : "dec", min_gap);
     done_o = 1'b1;
   end
 

@@ -53,16 +53,6 @@ package tb_job_pkg;
 
   localparam int NumFaults = 13;
 
-  // expected completion of one submitted job
-  typedef struct {
-    logic [15:0] tag;
-    slp_err_e code;
-    bit not_run;
-    bit check_stats;
-    bit any_flags;
-    bit allow_not_run;
-    bit pos_exact;
-  } expect_t;
 
   function automatic plan_t empty_plan();
     plan_t p;

@@ -469,7 +469,9 @@ module slp_bits_dec
   logic unused_in;
   assign unused_in = ^{job_cfg_i, slice_beat_i.err};
 
-  `SLP_ASSERT_HANDSHAKE(slice_beat, slice_valid_i, slice_ready_o, slice_beat_i)
+  // an abort, or the soft reset's drain that arrives as one, may withdraw a beat
+  `SLP_ASSERT(slice_beat_hold, slice_valid_i && !slice_ready_o |=> slice_valid_i || abort_i)
+  `SLP_ASSERT(slice_beat_stable, slice_valid_i && !slice_ready_o |=> $stable(slice_beat_i) || abort_i)
   `SLP_ASSERT(beat_in_lanes, slice_valid_i |-> (5'(slice_beat_i.lo) + slice_beat_i.count <= 5'd16))
   `SLP_ASSERT(empty_beat_is_last, slice_valid_i && (slice_beat_i.count == '0) |-> slice_beat_i.last)
   `SLP_ASSERT(take_within_window, !abort_i |-> (WindowCountW'(win_take_i) <= win_count_o))

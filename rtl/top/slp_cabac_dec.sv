@@ -89,6 +89,7 @@ module slp_cabac_dec
   logic job_end;
   logic eng_idle;
   logic abort;
+  logic flush;
   logic wait_mem;
   logic wait_syn;
 
@@ -330,7 +331,7 @@ module slp_cabac_dec
       .rst_ni        (eng_rst_n),
       .job_start_i   (job_start),
       .job_cfg_i     (job_cfg),
-      .abort_i       (abort),
+      .abort_i       (flush),
       .drop_i        (slice_drop),
       .slice_beat_i  (slice_beat),
       .slice_valid_i (slice_valid),
@@ -353,7 +354,7 @@ module slp_cabac_dec
       .clk_i          (clk_i),
       .rst_ni         (eng_rst_n),
       .job_start_i    (job_start),
-      .abort_i        (abort),
+      .abort_i        (flush),
       .tbl_load_i     (tbl_load),
       .tbl_beat_i     (tbl_beat),
       .tbl_valid_i    (tbl_valid),
@@ -439,7 +440,7 @@ module slp_cabac_dec
       .rst_ni         (eng_rst_n),
       .job_start_i    (job_start),
       .job_cfg_i      (job_cfg),
-      .abort_i        (abort),
+      .abort_i        (flush),
       .resid_i        (resid),
       .resid_valid_i  (avc_resid_valid),
       .resid_ready_o  (avc_resid_ready),
@@ -482,7 +483,7 @@ module slp_cabac_dec
       .rst_ni         (eng_rst_n),
       .job_start_i    (job_start),
       .job_cfg_i      (job_cfg),
-      .abort_i        (abort),
+      .abort_i        (flush),
       .resid_i        (resid),
       .resid_valid_i  (hevc_resid_valid),
       .resid_ready_o  (hevc_resid_ready),
@@ -514,6 +515,10 @@ module slp_cabac_dec
 
   assign avc_rec_ready = rec_ready && (job_cfg.standard != StdHevc);
   assign hevc_rec_ready = rec_ready && (job_cfg.standard == StdHevc);
+
+  // the soft reset's drain withdraws stream beats and kills the running job, so the
+  // engine units flush as on an abort before the reset reaches them
+  assign flush = abort || drain;
 
   assign eng_idle = bits_idle && arith_idle && avc_idle && hevc_idle && nbr_idle;
 

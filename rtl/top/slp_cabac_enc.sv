@@ -89,6 +89,7 @@ module slp_cabac_enc
   logic job_end;
   logic eng_idle;
   logic abort;
+  logic flush;
   logic wait_mem;
   logic wait_syn;
 
@@ -111,6 +112,9 @@ module slp_cabac_enc
   slp_ctx_wr_t [1:0] ctx_wr;
 
   // coefficient records in, slice bytes out
+  slp_rd_beat_t job_rin_beat;
+  logic job_rin_valid;
+  logic job_rin_ready;
   slp_rd_beat_t rin_beat;
   logic rin_valid;
   logic rin_ready;
@@ -258,9 +262,9 @@ module slp_cabac_enc
       .rec_beat_i      ('0),
       .rec_valid_i     (1'b0),
       .rec_ready_o     (),
-      .rin_beat_o      (rin_beat),
-      .rin_valid_o     (rin_valid),
-      .rin_ready_i     (rin_ready),
+      .rin_beat_o      (job_rin_beat),
+      .rin_valid_o     (job_rin_valid),
+      .rin_ready_i     (job_rin_ready),
       .rin_drop_o      (rin_drop),
       .sout_beat_i     (sout_beat),
       .sout_valid_i    (sout_valid),
@@ -275,6 +279,21 @@ module slp_cabac_enc
       .wdog_per_byte_o (wdog_per_byte),
       .wdog_per_block_o(wdog_per_block),
       .wait_mem_o      (wait_mem)
+  );
+
+  slp_job_rin u_rin (
+      .clk_i      (clk_i),
+      .rst_ni     (eng_rst_n),
+      .job_start_i(job_start),
+      .job_end_i  (job_end),
+      .abort_i    (flush),
+      .drop_i     (rin_drop),
+      .beat_i     (job_rin_beat),
+      .valid_i    (job_rin_valid),
+      .ready_o    (job_rin_ready),
+      .beat_o     (rin_beat),
+      .valid_o    (rin_valid),
+      .ready_i    (rin_ready)
   );
 
   slp_err u_err (
@@ -318,7 +337,7 @@ module slp_cabac_enc
       .clk_i         (clk_i),
       .rst_ni        (eng_rst_n),
       .job_start_i   (job_start),
-      .abort_i       (abort),
+      .abort_i       (flush),
       .tbl_load_i    (tbl_load),
       .tbl_beat_i    (tbl_beat),
       .tbl_valid_i   (tbl_valid),
@@ -347,7 +366,7 @@ module slp_cabac_enc
       .rst_ni        (eng_rst_n),
       .job_start_i   (job_start),
       .job_cfg_i     (job_cfg),
-      .abort_i       (abort),
+      .abort_i       (flush),
       .pack_i        (pack),
       .pack_valid_i  (pack_valid),
       .pack_ready_o  (pack_ready),
@@ -416,7 +435,7 @@ module slp_cabac_enc
       .rst_ni         (eng_rst_n),
       .job_start_i    (job_start),
       .job_cfg_i      (job_cfg),
-      .abort_i        (abort),
+      .abort_i        (flush),
       .resid_i        (resid),
       .resid_valid_i  (avc_resid_valid),
       .resid_ready_o  (avc_resid_ready),
@@ -457,7 +476,7 @@ module slp_cabac_enc
       .rst_ni         (eng_rst_n),
       .job_start_i    (job_start),
       .job_cfg_i      (job_cfg),
-      .abort_i        (abort),
+      .abort_i        (flush),
       .resid_i        (resid),
       .resid_valid_i  (hevc_resid_valid),
       .resid_ready_o  (hevc_resid_ready),
@@ -476,6 +495,10 @@ module slp_cabac_enc
 
   // record stream goes to the walk of the running standard
   assign rin_ready = (job_cfg.standard == StdHevc) ? hevc_rin_ready : avc_rin_ready;
+
+  // the soft reset's drain withdraws stream beats and kills the running job, so the
+  // engine units flush as on an abort before the reset reaches them
+  assign flush = abort || drain;
 
   assign eng_idle = bits_idle && arith_idle && avc_idle && hevc_idle && nbr_idle;
 

@@ -1,0 +1,284 @@
+Design review
+=============
+
+The plan was reviewed three times by reviewers who had no part in it and
+worked concrete cases through it. The first review (R) covered the
+architecture plan. The second (S) covered the plan with its first revisions
+and nothing had been run. The third (P) covered the project's own
+specification (this folder's interface and microarchitecture documents)
+after the bin request interface, the terminate kinds and the job rules had
+been changed. Every fault that held for the plan is listed with its fix and
+the test or run that covers it. Tests are top-level tests (``make top``,
+named as in ``dv/tb.mk``) unless a unit test (``make unit-<name>``) or
+another target is named. The known-issues list in the README says which of
+these runs do not pass yet.
+
+Architecture plan
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Two significance flags of one pair share a context; bin B used the
+       old state and one transition was lost.
+     - high
+     - ``NextSame`` decodes bin B on the successor state and writes one
+       merged state.
+     - ``same_ctx`` (both variants), context banks compared after every
+       block in every test, ``unit-arith``
+   * - R2
+     - Macroblock and CU syntax bins precede the first residual bin, so a
+       residual-only engine loses sync.
+     - high
+     - The syntax port carries every bin of the slice in order; residual
+       blocks are requests on it.
+     - ``random`` (both variants), ``unit-port``
+   * - R3
+     - Wavefront rows start from a snapshot that the plan could not take.
+     - high
+     - Snapshot requests and a per-job init source; a snapshot job after a
+       failed job completes with ``ErrSnapshotInvalid``.
+     - ``wavefront``, ``err_snapshot``, ``unit-ctx``
+   * - R4
+     - A header slot inside a burst deadlocked the record write stream.
+     - medium
+     - Sub-block bursts end before the next reserved slot; headers are
+       one-beat bursts.
+     - ``all_coded``, ``unit-axi``
+   * - R5
+     - The Ghent thesis's table B.8 gives other last_significant ranges for
+       chroma DC and AC than the standard.
+     - medium
+     - The standard's ctxBlockCatOffset values; the thesis misprint is a
+       stated deviation.
+     - ``avc_ctx``, ``thesis``, ``model-check``
+   * - R6
+     - A read error of a prefetched job aborted the running job.
+     - high
+     - Every transaction carries its job slot and errors are charged to it.
+     - ``err_prefetch_slice``, ``err_prefetch_init``, ``err_late_write``
+   * - R7
+     - A final terminate bin of 0 was no error, so half of the corruptions
+       went unflagged.
+     - high
+     - Terminate kinds; ``TermMustEnd`` requires 1; the stop bit and the
+       trailing bytes are checked.
+     - ``corrupt``, ``err_term_value``, ``err_trailing``
+   * - R8
+     - The completion head advanced past a failed completion write.
+     - medium
+     - Sticky ``CMPL_ERR`` with the slot; jobs wait until it is cleared.
+     - ``err_cmpl_write``, ``unit-job``
+   * - R9
+     - An engine-only reset in mid-burst corrupted the interconnect.
+     - medium
+     - The pin reset is whole-domain; the soft reset drains the bus first
+       and a drain time-out becomes a bus hang.
+     - ``reset_pin``, ``reset_soft``, ``unit-job``, ``unit-axi``
+   * - R10
+     - The watchdog counted memory stalls.
+     - medium
+     - Memory waits are excluded; a separate bus time-out.
+     - ``stalls``, ``err_watchdog``, ``err_bus_timeout``
+   * - R11
+     - A table lookup after the bin decision missed 3.0 ns.
+     - high
+     - Extended rows built at table load; forwarding selects among fetched
+       rows; the walk precomputes the bypass commit table.
+     - ``make synth`` (doc/implementation.rst)
+   * - R12
+     - The encoder stalled on every resolved outstanding run.
+     - high
+     - A resolved run leaves with the cycle's other bits when it fits 64
+       bits.
+     - ``perf_enc``, ``long_outstanding``, ``unit-arith``
+   * - R13
+     - Both context banks behind one wrapper exceeded the macro threshold.
+     - medium
+     - One flop wrapper per bank.
+     - ``make synth`` memory report
+   * - R14
+     - Two macroblocks per word of a single-port buffer wrote back a stale
+       half.
+     - medium
+     - Read once, hold, write once; a read of a pending word is served from
+       the register.
+     - ``avc_widths``, ``unit-nbr``, ``make formal`` (line buffer proof)
+
+Second review of the plan
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A parser cannot know which end_of_slice_flag is 1, and I_PCM decodes
+       a terminate of 1 in mid-slice, so one "final" flag was wrong either
+       way.
+     - high
+     - Terminate kinds: end-of-slice and PCM accept either value; only
+       must-end requires 1.
+     - ``terminate_pcm``, ``err_term_value``
+   * - S2
+     - A job that failed before it ran made every later begin mismatch.
+     - high
+     - A mismatched begin is answered ``RspAborted`` and the head job is
+       left alone; failed jobs complete without a begin.
+     - ``err_prefetch_slice``, ``err_desc``, ``unit-port``
+   * - S3
+     - Extended rows were too shallow for consecutive groups on one
+       context.
+     - high
+     - Rows reach the states that the group in the decode stage can leave,
+       and the next group selects among them.
+     - ``same_ctx``, ``perf_dec``, ``unit-arith``
+   * - S4
+     - The encoder's record input had no length, so prefetch ran past it.
+     - medium
+     - The descriptor gives the record length; a request beyond it is
+       ``ErrRecordUnderrun``; the decoder reports record bytes written.
+     - ``enc_record_errors``, ``enc_roundtrip``
+   * - S5
+     - A soft reset lost a pending syntax response and the parser waited
+       for ever.
+     - medium
+     - The port answers every accepted request with ``RspAborted`` before
+       the reset, and aborts requests until the next begin after it.
+     - ``reset_soft_parser``, ``unit-port``
+   * - S6
+     - The encoder budget did not reach 1.8 bins per cycle on whole jobs.
+     - medium
+     - The encoder walk packs bypass bins in fours and regular bins in
+       pairs across syntax elements.
+     - ``perf_enc``, ``unit-hevc``
+
+Review of the project's specification
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Covered by
+   * - P1
+     - A group on the context that the previous group is still deciding
+       needed rows two to four transitions deep.
+     - high
+     - The engine fetches, during the decision, the rows of every state the
+       deciding group can leave, and selects after it.
+     - ``same_ctx``, ``perf_dec``, ``unit-arith``
+   * - P2
+     - The result latency was stated inconsistently; at three cycles one
+       summary would be too few.
+     - high
+     - The context stage reads in the acceptance cycle and results are
+       usable two cycles later, so one group is unresolved; stated exactly.
+     - ``unit-hevc`` (bin server at the stated latency), ``random``
+   * - P3
+     - Wavefronts combined with dependent slice segments ending inside a
+       row need two snapshots.
+     - high
+     - No fix: the specification states the stream structures that one
+       snapshot serves, as the architecture allows; listed as a known
+       limitation.
+     - ``wavefront`` (served structures)
+   * - P4
+     - The watchdog fired on a clean all-skip H.264 slice.
+     - medium
+     - The watchdog counts only cycles in which a residual block is walked.
+     - ``err_watchdog``, ``stalls``
+   * - P5
+     - An overflowed encoder job could report a wrong byte count under a
+       later error.
+     - medium
+     - Overflow does not abort; a later error takes the code and word 2 is
+       then the bytes counted so far, as specified.
+     - ``enc_capacity``, ``model-check``
+   * - P6
+     - A bus time-out was never reported because the job waited for the
+       lost data.
+     - medium
+     - A time-out sets ``BUS_HANG`` at once and the job completes without
+       waiting for the lost transaction.
+     - ``err_bus_timeout``
+   * - P7
+     - A parser that kept sending turned a soft reset into a bus hang.
+     - medium
+     - The port stops accepting during the drain and only the bus drain is
+       timed.
+     - ``reset_soft_parser``, ``unit-job``
+   * - P8
+     - A ready head job that the parser never begins could not be retired.
+     - medium
+     - ``CTRL.ABORT`` retires a ready head job with ``NotRun``.
+     - ``err_host_abort``, ``unit-job``
+   * - P9
+     - Equal tags let a not-run job shift the parser by one slice.
+     - medium
+     - The descriptor rule requires distinct tags among nearby jobs.
+     - specification rule, no hardware check
+   * - P10
+     - ``NextIndex`` naming the first bin's own context lost a transition.
+     - medium
+     - Not allowed; walks use ``NextSame`` and the engine asserts it.
+     - assertion in ``slp_arith_dec``, ``unit-arith``
+   * - P11
+     - A table load and a head job raced.
+     - medium
+     - A head job waits while a load runs.
+     - ``err_tables``, ``unit-job``
+   * - P12
+     - AXI behaviour at the port was not specified.
+     - medium
+     - Bursts, IDs, limits, ordering and strobes are now specified.
+     - AXI checks of the memory model in every top-level test, ``unit-axi``
+   * - P13
+     - 16-bit block and terminate counts wrap on large slices.
+     - low
+     - They saturate, as specified; the watchdog keeps a 32-bit count.
+     - ``model-check``
+   * - P14
+     - A late write error contradicted the snapshot rule.
+     - low
+     - Snapshot validity is fixed when the job ends on the syntax port.
+     - ``wavefront``, ``model-check``
+   * - P15
+     - The soft-reset interrupt could never fire because enables reset.
+     - low
+     - The bit is polled, as specified.
+     - ``reset_soft``
+   * - P16
+     - The two documents disagreed on which read errors stop a job before
+       it runs.
+     - low
+     - One rule: an error charged before the begin is accepted.
+     - ``err_prefetch_slice``, ``err_prefetch_init``
+   * - P17
+     - A response already presented could not become ``RspAborted``.
+     - low
+     - Only requests not yet answered are aborted.
+     - ``reset_soft_parser``
+   * - P18
+     - The default watchdog budget cannot enforce the corrupted-job bound
+       by itself.
+     - low
+     - The bound rests on the error checks and the per-block bin limits;
+       the corruption campaign measures it for every job.
+     - ``corrupt``

@@ -22,8 +22,8 @@ ci: lint elab test mutants
 lint: $(addprefix lint-,$(VARIANTS))
 
 lint-%:
-	verilator --lint-only -Wall lint/waivers.vlt -f $(RTL_F_$*) --top-module $(TOP_$*)
-	slang --lint-only -f $(RTL_F_$*) --top $(TOP_$*)
+	verilator --lint-only -Wall lint/waivers.vlt -f $(RTL_F_$*) -f rtl/sim_models.f --top-module $(TOP_$*)
+	slang --lint-only -f $(RTL_F_$*) -f rtl/sim_models.f --top $(TOP_$*)
 
 # elab: synthesis reads each build and refuses latches, loops, undriven and multiply driven nets
 elab: $(addprefix elab-,$(VARIANTS))
@@ -52,6 +52,12 @@ unit-%:
 	@echo "PASS unit $*"
 
 -include dv/tb.mk
+
+# mutants: the drawn one-line faults of every admitted unit, each on its own copy
+MUTANT_UNITS := axi job port arith bits ctx avc hevc nbr
+
+mutants:
+	dv/mutants/run.sh dv/mutants/mutants.tsv "$(MUTANT_UNITS)" $(BUILD)/mutants
 
 # synth: both builds at 333 MHz at the ASAP7 slow corner
 synth: $(addprefix synth-,$(VARIANTS))

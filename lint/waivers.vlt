@@ -5,3 +5,5 @@ lint_off -rule UNUSEDPARAM -file "*slp_pkg.sv"
 lint_off -rule SYNCASYNCNET
 // each variant leaves the other variant's streams of slp_job open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/slp_cabac_*.sv"
+// stall causes leave the engine only for the testbench's throughput probe
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/slp_cabac_*.sv" -match "*stall_*"

@@ -1,29 +1,29 @@
 module slp_arith_dec
   import slp_pkg::*;
 (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic job_start_i,
-    input  logic abort_i,
-    input  logic tbl_load_i,
-    input  slp_rd_beat_t tbl_beat_i,
-    input  logic tbl_valid_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic job_start_i,
+    input logic abort_i,
+    input logic tbl_load_i,
+    input slp_rd_beat_t tbl_beat_i,
+    input logic tbl_valid_i,
     output logic tbl_ready_o,
     output logic tables_valid_o,
     output logic tbl_busy_o,
-    input  slp_bin_req_t req_i,
-    input  logic req_valid_i,
+    input slp_bin_req_t req_i,
+    input logic req_valid_i,
     output logic req_ready_o,
     output slp_bin_res_t res_o,
     output logic res_valid_o,
     output slp_ctx_rd_t [3:0] ctx_rd_o,
-    input  logic [3:0][StateW-1:0] ctx_state_i,
+    input logic [3:0][StateW-1:0] ctx_state_i,
     output slp_ctx_wr_t [1:0] ctx_wr_o,
-    input  logic [WindowW-1:0] win_bits_i,
-    input  logic [WindowCountW-1:0] win_count_i,
-    input  logic win_final_i,
+    input logic [WindowW-1:0] win_bits_i,
+    input logic [WindowCountW-1:0] win_count_i,
+    input logic win_final_i,
     output logic [TakeW-1:0] win_take_o,
-    input  logic [2:0] win_bitpos_i,
+    input logic [2:0] win_bitpos_i,
     output logic stall_window_o,
     output logic stall_forward_o,
     output slp_err_ev_t err_o,
@@ -33,7 +33,7 @@ module slp_arith_dec
     output logic idle_o
 );
 
-`include "slp_assert.svh"
+  `include "slp_assert.svh"
 
   localparam int unsigned QuadW = 4 * LpsW;
   localparam int unsigned RowW = 3 * QuadW + 2 * PStateW;
@@ -113,7 +113,7 @@ module slp_arith_dec
   logic accept;
   logic [2:0] align;
 
-  assign exec = (grp_cond_q == CondAlways) || ones_q;
+  assign exec  = (grp_cond_q == CondAlways) || ones_q;
   assign align = grp_raw_align_q ? 3'(-(win_bitpos_i + 3'(used_q))) : 3'd0;
 
   always_comb begin
@@ -157,7 +157,7 @@ module slp_arith_dec
   logic next_last;
   logic next_any;
 
-  assign held_regular = grp_valid_q && exec && (grp_kind_q == BinRegular);
+  assign held_regular   = grp_valid_q && exec && (grp_kind_q == BinRegular);
   assign commit_regular = fire && held_regular;
 
   slp_arith_ctx_dec u_ctx (
@@ -240,14 +240,14 @@ module slp_arith_dec
   logic term_shift;
 
   assign term_range = range_q - RangeW'(2);
-  assign term_bin = (offset_q >= term_range);
+  assign term_bin   = (offset_q >= term_range);
   assign term_shift = !term_bin && !term_range[RangeW-1];
 
   // raw bits
   logic [15:0] raw_top;
   logic [15:0] raw_bits;
 
-  assign raw_top = view[(ViewW-1-32'(align))-:16];
+  assign raw_top  = view[(ViewW-1-32'(align))-:16];
   assign raw_bits = raw_top >> (5'd16 - grp_raw_count_q);
 
   // outcome of the decode stage
@@ -262,7 +262,6 @@ module slp_arith_dec
   logic [1:0] regular_inc;
   logic [2:0] bypass_inc;
   logic term_inc;
-  logic init_check;
 
   always_comb begin
     range_d = range_q;
@@ -276,7 +275,6 @@ module slp_arith_dec
     regular_inc = '0;
     bypass_inc = '0;
     term_inc = 1'b0;
-    init_check = 1'b0;
     if (exec) begin
       res_d.dropped = 1'b0;
       case (grp_kind_q)
@@ -320,14 +318,13 @@ module slp_arith_dec
             offset_d = view[ViewW-1-:RangeW];
             live_d = 1'b1;
             used = 5'(InitBits);
-            init_check = 1'b1;
             res_d.value = raw_value_q;
           end else begin
             used = 5'(align) + grp_raw_count_q;
             res_d.value = raw_bits;
           end
           last_d = 1'b0;
-          any_d = 1'b0;
+          any_d  = 1'b0;
           ones_d = 1'b1;
         end
       endcase
@@ -337,25 +334,20 @@ module slp_arith_dec
   // errors
   logic init_fire;
   logic underrun;
-  logic offset_high;
   slp_err_ev_t err_d;
 
   assign init_fire = (mode_q == ModeInit) && (avail >= WindowCountW'(InitBits));
-  assign offset_high = (view[ViewW-1-:RangeW] >= InitRange);
   assign underrun = fire && win_final_i && (WindowCountW'(used) > avail);
 
   always_comb begin
     err_d = '{valid: 1'b0, code: ErrNone};
     if ((mode_q == ModeInit) && !init_fire && win_final_i) begin
       err_d = '{valid: 1'b1, code: ErrSliceUnderrun};
-    end else if (init_fire && offset_high) begin
-      err_d = '{valid: 1'b1, code: ErrArithRange};
     end else if ((mode_q == ModeRun) && range_bad) begin
+      // an initial offset of 510 or 511 is caught here, one cycle after the init took its bits
       err_d = '{valid: 1'b1, code: ErrArithRange};
     end else if (underrun) begin
       err_d = '{valid: 1'b1, code: ErrSliceUnderrun};
-    end else if (fire && init_check && offset_high) begin
-      err_d = '{valid: 1'b1, code: ErrArithRange};
     end
   end
 
@@ -453,7 +445,7 @@ module slp_arith_dec
 
   // summary handed to the next group's context select, valid whenever a load can happen
   assign next_last = grp_valid_q ? last_d : last_q;
-  assign next_any = grp_valid_q ? any_d : any_q;
+  assign next_any  = grp_valid_q ? any_d : any_q;
 
   // bin counters
   always_ff @(posedge clk_i or negedge rst_ni) begin

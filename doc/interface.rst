@@ -617,8 +617,12 @@ Completion records of 32 bytes go to ``CMPL_BASE + 32 * CMPL_HEAD[3:0]``.
      - flags: [24] error, [25] overflow (encoder), [26] not run
    * - 1
      - 
-     - byte position of the first error: slice bytes consumed by the
-       decoder, bytes produced by the encoder
+     - byte position of the first error. Decoder: slice bytes (as stored)
+       that hold bits consumed up to and including the failing step.
+       Encoder overflow: the capacity plus one, the position of the first
+       byte that did not fit. Other encoder errors: the bytes produced when
+       the error was detected, which trails the bins coded before the error
+       by the engine's pipeline, so the value is informative only
    * - 2
      - 
      - decoder: slice bytes consumed; encoder: bytes produced, or the bytes
@@ -642,7 +646,9 @@ Completion records of 32 bytes go to ``CMPL_BASE + 32 * CMPL_HEAD[3:0]``.
      - cycles from the job's start to its end
 
 The ring holds 16 records. When ``CMPL_HEAD - CMPL_TAIL`` is 16 the finished
-job waits and no new job starts until the host advances ``CMPL_TAIL``. An
+job waits and no new job starts until the host advances ``CMPL_TAIL``. A
+``CMPL_TAIL`` write that would make ``(CMPL_HEAD - CMPL_TAIL) mod 32`` larger
+than 16 (a tail ahead of the head) is ignored. An
 error response to a completion write leaves ``CMPL_HEAD`` where it is, sets
 ``STATUS.CMPL_ERR`` with the job's descriptor slot in
 ``STATUS.CMPL_ERR_SLOT``, sets

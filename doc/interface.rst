@@ -793,9 +793,11 @@ Errors
      - ``ErrBusTimeout``
      - a transaction of the job stayed outstanding for ``BUS_TIMEOUT``
        cycles; ``STATUS.BUS_HANG`` and ``IRQ_STATUS.BUS_HANG`` are set as
-       well, the job completes without waiting for the lost transaction if
-       the write channel still works, and no further job starts until a
-       reset
+       well, and the running job completes without waiting for the lost
+       transaction if the write channel still works; later jobs still run,
+       but the host must reset the engine and the interconnect with the pin
+       reset before trusting them, because the lost transaction may still
+       arrive
    * - 0x20
      - ``ErrDesc``
      - the descriptor failed its checks

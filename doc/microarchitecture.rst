@@ -286,7 +286,7 @@ residual block is queued or being walked, and the window's ``starved_o`` and
 the job unit's ``wait_mem_o`` mark memory waits. The watchdog counts the
 other cycles. A bus timeout sets the sticky bus hang status at once, and the
 job unit completes the job without waiting for the engine to become idle,
-because the lost transaction never returns; no later job starts.
+because the lost transaction never returns; later jobs still run until the host resets the engine.
 
 Each unit reports ``slp_err_ev_t`` events for its own checks. ``slp_err``
 keeps the first error of the running job with ``byte_pos_i`` and the block

@@ -375,6 +375,7 @@ module slp_job
       .bus_err_i       (bus_err),
       .timeout_i       (timeout),
       .timeout_slot_i  (timeout_slot),
+      .bus_hang_i      (bus_hang),
       .rec_overflow_i  (rec_overflow),
       .in_cancel_o     (in_cancel),
       .cancel_slot_o   (cancel_slot),

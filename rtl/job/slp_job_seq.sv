@@ -37,6 +37,7 @@ module slp_job_seq
     input slp_bus_err_t bus_err_i,
     input logic timeout_i,
     input logic [SlotW-1:0] timeout_slot_i,
+    input logic bus_hang_i,
     input logic rec_overflow_i,
     output logic in_cancel_o,
     output logic [SlotW-1:0] cancel_slot_o,
@@ -164,6 +165,8 @@ module slp_job_seq
     return result;
   endfunction
 
+  logic hang_end_q;
+
   // head of the ring
   assign ring_full = ((cmpl_head_q - cmpl_tail_i) == RingPtrW'(JobRing));
   assign gate = !drain_i && !hold_q && !run_valid_q && !cls_valid_q &&
@@ -191,7 +194,17 @@ module slp_job_seq
   assign head_tag_o = nx_cfg_i.tag;
   assign start = begin_i && head_valid_o;
   assign nx_take_o = start || retire;
-  assign run_end = job_end_i && run_valid_q;
+  // A bus time-out of the running job ends it without the engine, whose lost data never
+  // arrives; the port's own end, if it ever comes, is then ignored.
+  assign run_end = run_valid_q && (job_end_i || hang_end_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hang_end_q <= 1'b0;
+    end else begin
+      hang_end_q <= run_valid_q && !run_end && err_o.valid && (err_o.code == ErrBusTimeout);
+    end
+  end
 
   // running job
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -487,7 +500,7 @@ module slp_job_seq
 
   `SLP_ASSERT(begin_on_head, begin_i |-> head_valid_o)
   `SLP_ASSERT(offer_holds_job, offer_q |-> nx_valid_i && !run_valid_q)
-  `SLP_ASSERT(end_while_running, job_end_i |-> run_valid_q)
+  `SLP_ASSERT(end_while_running, job_end_i && !bus_hang_i |-> run_valid_q)
   `SLP_ASSERT(one_entry_source, !(run_end && retire))
   `SLP_ASSERT(closing_fits, cls_valid_q |-> !run_end && !retire)
   `SLP_ASSERT(queue_bound, cq_count_q <= 2'(QueueDepth))

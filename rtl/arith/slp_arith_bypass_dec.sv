@@ -1,17 +1,17 @@
 module slp_arith_bypass_dec
   import slp_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    check_i,
-    input  logic [      RangeW-1:0] range_i,
-    input  logic [      RangeW-1:0] offset_i,
-    input  logic [             3:0] bits_i,
-    input  logic [             2:0] count_i,
-    input  logic [15:0][2:0]        commit_i,
-    output logic [             3:0] bins_o,
-    output logic [             2:0] commit_o,
-    output logic [      RangeW-1:0] offset_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   check_i,
+    input  logic [RangeW-1:0]      range_i,
+    input  logic [RangeW-1:0]      offset_i,
+    input  logic [       3:0]      bits_i,
+    input  logic [       2:0]      count_i,
+    input  logic [      15:0][2:0] commit_i,
+    output logic [       3:0]      bins_o,
+    output logic [       2:0]      commit_o,
+    output logic [RangeW-1:0]      offset_o
 );
 
   `include "slp_assert.svh"
@@ -54,7 +54,7 @@ module slp_arith_bypass_dec
     end
   end
 
-  assign pattern = bins_o & mask;
+  assign pattern  = bins_o & mask;
   assign commit_o = commit_i[pattern];
 
   // remainder after k bins, from the difference of the k-bin quotient

@@ -4,25 +4,25 @@ module slp_arith_code_enc
     localparam int unsigned LowW = RangeW + 1,
     localparam int unsigned SymN = 8
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           check_i,
-    input  slp_bin_kind_e                  kind_i,
-    input  logic          [           4:0] count_i,
-    input  logic          [           3:0] value_i,
-    input  logic          [    RangeW-1:0] range_i,
-    input  logic          [      LowW-1:0] low_i,
-    input  logic          [3:0][LpsW-1:0]  lps_a_i,
-    input  logic                           val_a_i,
-    input  logic          [3:0][LpsW-1:0]  lps_b_i,
-    input  logic                           val_b_i,
-    output logic          [    RangeW-1:0] range_o,
-    output logic          [      LowW-1:0] low_o,
-    output logic          [SymN-1:0][1:0]  sym_a_o,
-    output logic          [           3:0] len_a_o,
-    output logic          [SymN-1:0][1:0]  sym_b_o,
-    output logic          [           3:0] len_b_o,
-    output logic          [           1:0] tail_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 check_i,
+    input  slp_bin_kind_e                        kind_i,
+    input  logic          [       4:0]           count_i,
+    input  logic          [       3:0]           value_i,
+    input  logic          [RangeW-1:0]           range_i,
+    input  logic          [  LowW-1:0]           low_i,
+    input  logic          [       3:0][LpsW-1:0] lps_a_i,
+    input  logic                                 val_a_i,
+    input  logic          [       3:0][LpsW-1:0] lps_b_i,
+    input  logic                                 val_b_i,
+    output logic          [RangeW-1:0]           range_o,
+    output logic          [  LowW-1:0]           low_o,
+    output logic          [  SymN-1:0][     1:0] sym_a_o,
+    output logic          [       3:0]           len_a_o,
+    output logic          [  SymN-1:0][     1:0] sym_b_o,
+    output logic          [       3:0]           len_b_o,
+    output logic          [       1:0]           tail_o
 );
 
   `include "slp_assert.svh"
@@ -100,8 +100,8 @@ module slp_arith_code_enc
       step.len = {3'b000, !mps_range[RangeW-1]};
     end
     step.range = coded_range << step.len;
-    step.low = renorm_low(coded_low, step.len);
-    step.sym = renorm_symbols(coded_low);
+    step.low   = renorm_low(coded_low, step.len);
+    step.sym   = renorm_symbols(coded_low);
     return step;
   endfunction
 
@@ -169,21 +169,21 @@ module slp_arith_code_enc
   // outcome per kind
   always_comb begin
     range_o = range_i;
-    low_o = low_i;
+    low_o   = low_i;
     sym_a_o = '0;
     len_a_o = '0;
     sym_b_o = '0;
     len_b_o = '0;
-    tail_o = '0;
+    tail_o  = '0;
     case (kind_i)
       BinRegular: begin
         range_o = step_a.range;
-        low_o = step_a.low;
+        low_o   = step_a.low;
         sym_a_o = step_a.sym;
         len_a_o = step_a.len;
         if (count_i == 5'd2) begin
           range_o = step_b.range;
-          low_o = step_b.low;
+          low_o   = step_b.low;
           sym_b_o = step_b.sym;
           len_b_o = step_b.len;
         end
@@ -204,7 +204,7 @@ module slp_arith_code_enc
           tail_o = {flush_renorm[LowW-2], 1'b1};
         end else begin
           range_o = term_shift ? {term_range[RangeW-2:0], 1'b0} : term_range;
-          low_o = renorm_low(low_i, {3'b000, term_shift});
+          low_o   = renorm_low(low_i, {3'b000, term_shift});
           sym_a_o = renorm_symbols(low_i);
           len_a_o = {3'b000, term_shift};
         end
@@ -213,8 +213,11 @@ module slp_arith_code_enc
     endcase
   end
 
-  `SLP_ASSERT(code_low_bound, check_i && (kind_i != BinRaw) |-> 32'(low_i) + 32'(range_i) <= 32'd1024)
-  `SLP_ASSERT(code_bypass_count, check_i && (kind_i == BinBypass) |-> (count_i >= 5'd1) && (count_i <= 5'd4))
-  `SLP_ASSERT(code_regular_count, check_i && (kind_i == BinRegular) |-> (count_i == 5'd1) || (count_i == 5'd2))
+  `SLP_ASSERT(code_low_bound,
+              check_i && (kind_i != BinRaw) |-> 32'(low_i) + 32'(range_i) <= 32'd1024)
+  `SLP_ASSERT(code_bypass_count,
+              check_i && (kind_i == BinBypass) |-> (count_i >= 5'd1) && (count_i <= 5'd4))
+  `SLP_ASSERT(code_regular_count,
+              check_i && (kind_i == BinRegular) |-> (count_i == 5'd1) || (count_i == 5'd2))
 
 endmodule

@@ -4,29 +4,29 @@ module slp_arith_ctx_dec
     localparam int unsigned QuadW = 4 * LpsW,
     localparam int unsigned RowW  = 3 * QuadW + 2 * PStateW
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic                                      regular_i,
-    input  slp_ctx_sel_e                              sel_i,
-    input  logic         [          1:0][  CtxW-1:0]  ctx_a_i,
-    input  slp_next_e    [1:0][1:0]                   next_i,
-    input  logic         [          1:0][  CtxW-1:0]  ctx_b_i,
-    input  logic                                      load_i,
-    input  logic                                      last_i,
-    input  logic                                      any_i,
-    output slp_ctx_rd_t  [          3:0]              ctx_rd_o,
-    input  logic         [          3:0][StateW-1:0]  ctx_state_i,
-    input  logic         [NumPState-1:0][  RowW-1:0]  rows_i,
-    input  logic                                      held_i,
-    input  logic                                      commit_i,
-    input  logic                                      lps_a_i,
-    input  logic                                      lps_b_i,
-    output slp_ctx_wr_t  [          1:0]              ctx_wr_o,
-    output logic         [          3:0][  LpsW-1:0]  lps_a_o,
-    output logic         [1:0][3:0][LpsW-1:0]         lps_b_o,
-    output logic         [          1:0]              has_b_o,
-    output logic                                      val_a_o,
-    output logic         [          1:0]              val_b_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               regular_i,
+    input  slp_ctx_sel_e                                       sel_i,
+    input  logic         [          1:0][  CtxW-1:0]           ctx_a_i,
+    input  slp_next_e    [          1:0][       1:0]           next_i,
+    input  logic         [          1:0][  CtxW-1:0]           ctx_b_i,
+    input  logic                                               load_i,
+    input  logic                                               last_i,
+    input  logic                                               any_i,
+    output slp_ctx_rd_t  [          3:0]                       ctx_rd_o,
+    input  logic         [          3:0][StateW-1:0]           ctx_state_i,
+    input  logic         [NumPState-1:0][  RowW-1:0]           rows_i,
+    input  logic                                               held_i,
+    input  logic                                               commit_i,
+    input  logic                                               lps_a_i,
+    input  logic                                               lps_b_i,
+    output slp_ctx_wr_t  [          1:0]                       ctx_wr_o,
+    output logic         [          3:0][  LpsW-1:0]           lps_a_o,
+    output logic         [          1:0][       3:0][LpsW-1:0] lps_b_o,
+    output logic         [          1:0]                       has_b_o,
+    output logic                                               val_a_o,
+    output logic         [          1:0]                       val_b_o
 );
 
   `include "slp_assert.svh"
@@ -77,7 +77,7 @@ module slp_arith_ctx_dec
   logic [1:0][StateW-1:0] b_lps_state;
 
   assign val_a = a_state_q[StateW-1];
-  assign p_a = a_state_q[PStateW-1:0];
+  assign p_a   = a_state_q[PStateW-1:0];
 
   for (genvar o = 0; o < 2; o++) begin : g_outcome
     assign mode[o] = mode_q[val_a^o[0]];
@@ -115,10 +115,10 @@ module slp_arith_ctx_dec
   always_comb begin
     if (same[lps_a_i]) begin
       new_a_state = lps_b_i ? b_lps_state[lps_a_i] : b_mps_state[lps_a_i];
-      new_a_row = lps_b_i ? b_lps_row[lps_a_i] : b_mps_row[lps_a_i];
+      new_a_row   = lps_b_i ? b_lps_row[lps_a_i] : b_mps_row[lps_a_i];
     end else begin
       new_a_state = {one_val[lps_a_i], one_p[lps_a_i]};
-      new_a_row = one_row[lps_a_i];
+      new_a_row   = one_row[lps_a_i];
     end
     new_b_state = lps_b_i ? b_lps_state[lps_a_i] : b_mps_state[lps_a_i];
     new_b_row = lps_b_i ? b_lps_row[lps_a_i] : b_mps_row[lps_a_i];
@@ -157,13 +157,13 @@ module slp_arith_ctx_dec
     always_comb begin
       if (hit_a) begin
         fwd_state[k] = new_a_state;
-        fwd_row[k] = new_a_row;
+        fwd_row[k]   = new_a_row;
       end else if (hit_b) begin
         fwd_state[k] = new_b_state;
-        fwd_row[k] = new_b_row;
+        fwd_row[k]   = new_b_row;
       end else begin
         fwd_state[k] = ctx_state_i[k];
-        fwd_row[k] = store_row;
+        fwd_row[k]   = store_row;
       end
     end
   end
@@ -187,14 +187,14 @@ module slp_arith_ctx_dec
       a_state_q <= fwd_state[summary];
       a_row_q   <= fwd_row[summary];
       for (int v = 0; v < 2; v++) begin
-        b_ctx_q[v] <= ctx_b_i[v];
+        b_ctx_q[v]   <= ctx_b_i[v];
         b_state_q[v] <= fwd_state[2+v];
-        b_lps_q[v] <= fwd_row[2+v].lps;
-        b_next_q[v] <= {fwd_row[2+v].next_mps, fwd_row[2+v].next_lps};
+        b_lps_q[v]   <= fwd_row[2+v].lps;
+        b_next_q[v]  <= {fwd_row[2+v].next_mps, fwd_row[2+v].next_lps};
         case (next_i[summary][v])
-          NextSame: mode_q[v] <= NextSame;
+          NextSame:  mode_q[v] <= NextSame;
           NextIndex: mode_q[v] <= pick_b[v] ? NextSame : NextIndex;
-          default: mode_q[v] <= NextNone;
+          default:   mode_q[v] <= NextNone;
         endcase
       end
     end
@@ -202,9 +202,8 @@ module slp_arith_ctx_dec
 
   `SLP_ASSERT(one_write_per_context,
               ctx_wr_o[0].valid && ctx_wr_o[1].valid |-> ctx_wr_o[0].addr != ctx_wr_o[1].addr)
-  `SLP_ASSERT(next_mode_defined,
-              load_i && regular_i |->
-              (next_i[summary][0] != slp_next_e'(2'd3)) &&
-              (next_i[summary][1] != slp_next_e'(2'd3)))
+  `SLP_ASSERT(
+      next_mode_defined,
+      load_i && regular_i |-> (next_i[summary][0] != slp_next_e'(2'd3)) && (next_i[summary][1] != slp_next_e'(2'd3)))
 
 endmodule

@@ -337,7 +337,7 @@ module slp_arith_dec
   slp_err_ev_t err_d;
 
   assign init_fire = (mode_q == ModeInit) && (avail >= WindowCountW'(InitBits));
-  assign underrun = fire && win_final_i && (WindowCountW'(used) > avail);
+  assign underrun  = fire && win_final_i && (WindowCountW'(used) > avail);
 
   always_comb begin
     err_d = '{valid: 1'b0, code: ErrNone};

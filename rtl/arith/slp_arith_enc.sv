@@ -1,25 +1,25 @@
 module slp_arith_enc
   import slp_pkg::*;
 (
-    input  logic clk_i,
-    input  logic rst_ni,
-    input  logic job_start_i,
-    input  logic abort_i,
-    input  logic tbl_load_i,
-    input  slp_rd_beat_t tbl_beat_i,
-    input  logic tbl_valid_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic job_start_i,
+    input logic abort_i,
+    input logic tbl_load_i,
+    input slp_rd_beat_t tbl_beat_i,
+    input logic tbl_valid_i,
     output logic tbl_ready_o,
     output logic tables_valid_o,
     output logic tbl_busy_o,
-    input  slp_enc_bin_t req_i,
-    input  logic req_valid_i,
+    input slp_enc_bin_t req_i,
+    input logic req_valid_i,
     output logic req_ready_o,
     output slp_ctx_rd_t [3:0] ctx_rd_o,
-    input  logic [3:0][StateW-1:0] ctx_state_i,
+    input logic [3:0][StateW-1:0] ctx_state_i,
     output slp_ctx_wr_t [1:0] ctx_wr_o,
     output slp_pack_t pack_o,
     output logic pack_valid_o,
-    input  logic pack_ready_i,
+    input logic pack_ready_i,
     output logic stall_run_o,
     output slp_err_ev_t err_o,
     output logic [31:0] regular_bins_o,
@@ -28,7 +28,7 @@ module slp_arith_enc
     output logic idle_o
 );
 
-`include "slp_assert.svh"
+  `include "slp_assert.svh"
 
   localparam int unsigned LowW = RangeW + 1;
   localparam int unsigned SymN = 8;
@@ -67,8 +67,19 @@ module slp_arith_enc
   logic head_take;
   slp_enc_bin_t head;
 
+  // The queue looks empty in reset, so readiness waits for the first cycle after it.
+  logic awake_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awake_q <= 1'b0;
+    end else begin
+      awake_q <= 1'b1;
+    end
+  end
+
   assign flush = job_start_i || abort_i;
-  assign req_ready_o = !job_start_i && (abort_i || queue_ready);
+  assign req_ready_o = awake_q && !job_start_i && (abort_i || queue_ready);
 
   slp_fifo #(
       .Width($bits(slp_enc_bin_t)),
@@ -206,25 +217,25 @@ module slp_arith_enc
   logic [1:0] flush_tail;
 
   slp_arith_code_enc u_code (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .check_i (fire),
-      .kind_i  (grp_q.kind),
-      .count_i (grp_q.count),
-      .value_i (grp_q.value[3:0]),
-      .range_i (range_q),
-      .low_i   (low_q),
-      .lps_a_i (grp_row_a_q.lps),
-      .val_a_i (val_a),
-      .lps_b_i (lps_b_range),
-      .val_b_i (val_b),
-      .range_o (code_range),
-      .low_o   (code_low),
-      .sym_a_o (sym_a),
-      .len_a_o (len_a),
-      .sym_b_o (sym_b),
-      .len_b_o (len_b),
-      .tail_o  (flush_tail)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .check_i(fire),
+      .kind_i (grp_q.kind),
+      .count_i(grp_q.count),
+      .value_i(grp_q.value[3:0]),
+      .range_i(range_q),
+      .low_i  (low_q),
+      .lps_a_i(grp_row_a_q.lps),
+      .val_a_i(val_a),
+      .lps_b_i(lps_b_range),
+      .val_b_i(val_b),
+      .range_o(code_range),
+      .low_o  (code_low),
+      .sym_a_o(sym_a),
+      .len_a_o(len_a),
+      .sym_b_o(sym_b),
+      .len_b_o(len_b),
+      .tail_o (flush_tail)
   );
 
   // bits that go out as written: the flush tail, or raw bits first bit first
@@ -274,17 +285,17 @@ module slp_arith_enc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       range_q <= InitRange;
-      low_q <= '0;
+      low_q   <= '0;
     end else if (job_start_i) begin
       range_q <= InitRange;
-      low_q <= '0;
+      low_q   <= '0;
     end else if (fire) begin
       if ((grp_q.kind == BinRaw) && grp_q.raw_reinit) begin
         range_q <= InitRange;
-        low_q <= '0;
+        low_q   <= '0;
       end else begin
         range_q <= code_range;
-        low_q <= code_low;
+        low_q   <= code_low;
       end
     end
   end

@@ -4,26 +4,26 @@ module slp_arith_out_enc
     localparam int unsigned SymN = 8,
     localparam int unsigned RunW = LenW + 3
 ) (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     job_start_i,
-    input  logic                     abort_i,
-    input  logic                     in_valid_i,
-    output logic                     in_ready_o,
-    input  logic [SymN-1:0][1:0]     sym_a_i,
-    input  logic [           3:0]    len_a_i,
-    input  logic [SymN-1:0][1:0]     sym_b_i,
-    input  logic [           3:0]    len_b_i,
-    input  logic [          15:0]    lit_i,
-    input  logic [           4:0]    lit_len_i,
-    input  logic                     align_first_i,
-    input  logic                     last_i,
-    input  logic                     reinit_i,
-    output slp_pack_t                pack_o,
-    output logic                     pack_valid_o,
-    input  logic                     pack_ready_i,
-    output logic                     stall_run_o,
-    output logic                     idle_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      job_start_i,
+    input  logic                      abort_i,
+    input  logic                      in_valid_i,
+    output logic                      in_ready_o,
+    input  logic      [SymN-1:0][1:0] sym_a_i,
+    input  logic      [     3:0]      len_a_i,
+    input  logic      [SymN-1:0][1:0] sym_b_i,
+    input  logic      [     3:0]      len_b_i,
+    input  logic      [    15:0]      lit_i,
+    input  logic      [     4:0]      lit_len_i,
+    input  logic                      align_first_i,
+    input  logic                      last_i,
+    input  logic                      reinit_i,
+    output slp_pack_t                 pack_o,
+    output logic                      pack_valid_o,
+    input  logic                      pack_ready_i,
+    output logic                      stall_run_o,
+    output logic                      idle_o
 );
 
   `include "slp_assert.svh"
@@ -155,21 +155,21 @@ module slp_arith_out_enc
         (run_take + 7'(tail));
     suppress = first_q && any && !align_phase;
     if (chunk) begin
-      word = run_bits;
+      word  = run_bits;
       count = 8'(run_take);
     end else if (any) begin
-      word = run_bits | tail_bits | lit_bits;
+      word  = run_bits | tail_bits | lit_bits;
       count = 8'(run_take) + 8'(tail) + 8'(lit_len_q);
     end else begin
-      word = lit_bits;
+      word  = lit_bits;
       count = 8'(lit_len_q);
     end
     if (align_phase) begin
-      word = '0;
+      word  = '0;
       count = '0;
     end
     if (suppress) begin
-      word = word << 1;
+      word  = word << 1;
       count = count - 8'd1;
     end
   end
@@ -229,10 +229,10 @@ module slp_arith_out_enc
 
   always_ff @(posedge clk_i) begin
     if (fire && emit) begin
-      pack_q.data <= word;
+      pack_q.data  <= word;
       pack_q.count <= PackCountW'(count);
       pack_q.align <= align_phase || (done && last_q);
-      pack_q.last <= done && last_q;
+      pack_q.last  <= done && last_q;
     end
   end
 

@@ -4,21 +4,21 @@ module slp_arith_pair_dec
     localparam int unsigned ViewW = 16,
     localparam int unsigned UsedW = 5
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             check_i,
-    input  logic [      RangeW-1:0]          range_i,
-    input  logic [      RangeW-1:0]          offset_i,
-    input  logic [       ViewW-1:0]          bits_i,
-    input  logic [             3:0][LpsW-1:0] lps_a_i,
-    input  logic [1:0][3:0][LpsW-1:0]        lps_b_i,
-    input  logic [             1:0]          has_b_i,
-    output logic                             lps_a_o,
-    output logic                             lps_b_o,
-    output logic                             two_o,
-    output logic [      RangeW-1:0]          range_o,
-    output logic [      RangeW-1:0]          offset_o,
-    output logic [       UsedW-1:0]          used_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic                                  check_i,
+    input  logic [RangeW-1:0]                     range_i,
+    input  logic [RangeW-1:0]                     offset_i,
+    input  logic [ ViewW-1:0]                     bits_i,
+    input  logic [       3:0][LpsW-1:0]           lps_a_i,
+    input  logic [       1:0][     3:0][LpsW-1:0] lps_b_i,
+    input  logic [       1:0]                     has_b_i,
+    output logic                                  lps_a_o,
+    output logic                                  lps_b_o,
+    output logic                                  two_o,
+    output logic [RangeW-1:0]                     range_o,
+    output logic [RangeW-1:0]                     offset_o,
+    output logic [ UsedW-1:0]                     used_o
 );
 
   `include "slp_assert.svh"
@@ -66,12 +66,12 @@ module slp_arith_pair_dec
   assign a_lps_shift = lps_shift(a_lps);
 
   always_comb begin
-    mid_range[0] = a_mps_shift ? {a_mps_range[RangeW-2:0], 1'b0} : a_mps_range;
+    mid_range[0]  = a_mps_shift ? {a_mps_range[RangeW-2:0], 1'b0} : a_mps_range;
     mid_offset[0] = a_mps_shift ? {offset_i[RangeW-2:0], bits_i[ViewW-1]} : offset_i;
-    mid_used[0] = {3'b000, a_mps_shift};
-    mid_range[1] = RangeW'({1'b0, a_lps} << a_lps_shift);
+    mid_used[0]   = {3'b000, a_mps_shift};
+    mid_range[1]  = RangeW'({1'b0, a_lps} << a_lps_shift);
     mid_offset[1] = RangeW'(({a_diff[RangeW-1:0], bits_i} << a_lps_shift) >> ViewW);
-    mid_used[1] = a_lps_shift;
+    mid_used[1]   = a_lps_shift;
     for (int o = 0; o < 2; o++) begin
       mid_bits[o] = bits_i << mid_used[o];
     end
@@ -90,9 +90,9 @@ module slp_arith_pair_dec
 
     always_comb begin
       if (b_is_lps[o]) begin
-        b_range[o] = RangeW'({1'b0, b_lps[o]} << b_lps_shift);
+        b_range[o]  = RangeW'({1'b0, b_lps[o]} << b_lps_shift);
         b_offset[o] = RangeW'(({b_diff[o][RangeW-1:0], mid_bits[o]} << b_lps_shift) >> ViewW);
-        b_used[o] = UsedW'(mid_used[o]) + UsedW'(b_lps_shift);
+        b_used[o]   = UsedW'(mid_used[o]) + UsedW'(b_lps_shift);
       end else begin
         b_range[o] = b_mps_shift ? {b_mps_range[o][RangeW-2:0], 1'b0} : b_mps_range[o];
         b_offset[o] = b_mps_shift ? {mid_offset[o][RangeW-2:0], mid_bits[o][ViewW-1]} :
@@ -105,16 +105,16 @@ module slp_arith_pair_dec
   // outcome select
   always_comb begin
     lps_a_o = a_is_lps;
-    two_o = has_b_i[a_is_lps];
+    two_o   = has_b_i[a_is_lps];
     lps_b_o = b_is_lps[a_is_lps];
     if (two_o) begin
-      range_o = b_range[a_is_lps];
+      range_o  = b_range[a_is_lps];
       offset_o = b_offset[a_is_lps];
-      used_o = b_used[a_is_lps];
+      used_o   = b_used[a_is_lps];
     end else begin
-      range_o = mid_range[a_is_lps];
+      range_o  = mid_range[a_is_lps];
       offset_o = mid_offset[a_is_lps];
-      used_o = UsedW'(mid_used[a_is_lps]);
+      used_o   = UsedW'(mid_used[a_is_lps]);
     end
   end
 

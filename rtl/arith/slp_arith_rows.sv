@@ -4,14 +4,14 @@ module slp_arith_rows
     localparam int unsigned QuadW = 4 * LpsW,
     localparam int unsigned RowW  = 3 * QuadW + 2 * PStateW
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    input  logic                                 tbl_load_i,
-    input  slp_rd_beat_t                         tbl_beat_i,
-    input  logic                                 tbl_valid_i,
-    output logic                                 tbl_ready_o,
-    output logic                                 tables_valid_o,
-    output logic                                 tbl_busy_o,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   tbl_load_i,
+    input  slp_rd_beat_t                           tbl_beat_i,
+    input  logic                                   tbl_valid_i,
+    output logic                                   tbl_ready_o,
+    output logic                                   tables_valid_o,
+    output logic                                   tbl_busy_o,
     output logic         [NumPState-1:0][RowW-1:0] rows_o
 );
 
@@ -144,9 +144,9 @@ module slp_arith_rows
   assign tbl_busy_o = (state_q != TblIdle);
 
   `SLP_ASSERT_HANDSHAKE(tbl_beat, tbl_valid_i, tbl_ready_o, tbl_beat_i)
-  `SLP_ASSERT(tbl_full_beats,
-              take && used_beat && !tbl_beat_i.err |->
-              (tbl_beat_i.lo == '0) && (tbl_beat_i.count == 5'(BeatBytes)))
+  `SLP_ASSERT(
+      tbl_full_beats,
+      take && used_beat && !tbl_beat_i.err |-> (tbl_beat_i.lo == '0) && (tbl_beat_i.count == 5'(BeatBytes)))
   `SLP_ASSERT(tbl_valid_only_idle, tables_valid_o |-> (state_q == TblIdle))
   `SLP_ASSERT_KNOWN(tbl_busy_known, tbl_busy_o)
 

@@ -4,8 +4,8 @@ module tb_arith;
   logic rst_n;
   logic dec_done;
   logic enc_done;
-  int dec_errors;
-  int enc_errors;
+  int   dec_errors;
+  int   enc_errors;
 
   initial begin
     clk = 1'b0;

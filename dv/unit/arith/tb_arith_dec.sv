@@ -48,9 +48,15 @@ module tb_arith_dec
   logic [15:0] term_bins;
   logic idle;
 
+  // the bench's own reset lets a test reset the engine in mid-traffic
+  logic local_rst;
+  logic rst_n;
+
+  assign rst_n = rst_ni && !local_rst;
+
   slp_arith_dec u_dut (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .job_start_i    (job_start),
       .abort_i        (abort),
       .tbl_load_i     (tbl_load),
@@ -125,19 +131,19 @@ module tb_arith_dec
     for (int i = 0; i < WindowW; i++) begin
       bits[WindowW-1-i] = (i < count) ? stream[win_pos+i] : 1'($urandom);
     end
-    win_bits <= bits;
-    win_count <= WindowCountW'(count);
-    win_final <= (win_arrived == stream_total) && (stream_total - win_pos <= WindowW);
+    win_bits   <= bits;
+    win_count  <= WindowCountW'(count);
+    win_final  <= (win_arrived == stream_total) && (stream_total - win_pos <= WindowW);
     win_bitpos <= 3'(win_pos);
   endfunction
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       win_pos = 0;
       win_arrived = 0;
-      win_bits <= '0;
-      win_count <= '0;
-      win_final <= 1'b0;
+      win_bits   <= '0;
+      win_count  <= '0;
+      win_final  <= 1'b0;
       win_bitpos <= '0;
     end else begin
       int unsigned add;
@@ -229,7 +235,7 @@ module tb_arith_dec
           wstate.push_back(st.ctx[cb]);
         end
         st.last = out.value[out.count-1];
-        st.any = |out.value[1:0];
+        st.any  = |out.value[1:0];
         st.ones = (out.count == 2) ? (out.value[1:0] == 2'b11) : out.value[0];
       end
       BinBypass: begin
@@ -352,12 +358,16 @@ module tb_arith_dec
     return r;
   endfunction
 
+  // bit positions where the coder re-initializes after raw bits
+  int unsigned reinit_pos[$];
+
   function automatic void push(slp_bin_req_t r, int unsigned intent, sem_state st);
     int unsigned wa[$];
     logic [StateW-1:0] ws[$];
     reqs.push_back(r);
     intents.push_back(intent);
     void'(run_request(st, r, intent, 1'b1, wa, ws));
+    if (r.kind == BinRaw && r.raw_reinit) reinit_pos.push_back(enc.bits.size());
   endfunction
 
   function automatic void gen_case(int unsigned n, int unsigned pool_size, int unsigned mix);
@@ -366,11 +376,12 @@ module tb_arith_dec
     reqs.delete();
     intents.delete();
     pool.delete();
+    reinit_pos.delete();
     for (int i = 0; i < pool_size; i++) pool.push_back($urandom_range(NumCtx - 1));
     st = new();
     for (int c = 0; c < NumCtx; c++) begin
       init_ctx[c] = {1'($urandom), 6'($urandom_range(62))};
-      st.ctx[c] = init_ctx[c];
+      st.ctx[c]   = init_ctx[c];
     end
     enc = new();
     enc.init();
@@ -456,10 +467,6 @@ module tb_arith_dec
         exp_err = ErrSliceUnderrun;
         return;
       end
-      if ((reqs[i].kind == BinRaw) && reqs[i].raw_reinit && !out.dropped && (dec.offset >= 510)) begin
-        exp_err = ErrArithRange;
-        return;
-      end
       exp_res.push_back(out);
       exp_wcount.push_back(wa.size());
       for (int j = 0; j < wa.size(); j++) begin
@@ -474,53 +481,77 @@ module tb_arith_dec
           default: ;
         endcase
       end
+      // a re-initialized offset of 510 or 511 fails after the raw result is out
+      if ((reqs[i].kind == BinRaw) && reqs[i].raw_reinit && !out.dropped && (dec.offset >= 510)) begin
+        exp_err = ErrArithRange;
+        return;
+      end
     end
   endfunction
 
   // result checker with the shadow store
+  bit force_abort;
+  bit after_abort;
   int unsigned results_seen;
   bit err_seen;
   slp_err_e err_code;
 
   always @(posedge clk_i) begin
-    if (rst_ni && res_valid) begin
+    if (rst_n && res_valid) begin
+      if (after_abort) fail("result after an abort");
       if (exp_res.size() == 0) begin
         fail("result without a request");
       end else begin
         slp_bin_res_t e;
-        int unsigned nw;
-        e = exp_res.pop_front();
+        int unsigned  nw;
+        e  = exp_res.pop_front();
         nw = exp_wcount.pop_front();
         if (res !== e) begin
-          fail($sformatf("result %0d: got dropped %0d count %0d value %h, expected %0d %0d %h",
-                         results_seen, res.dropped, res.count, res.value, e.dropped, e.count,
-                         e.value));
+          fail($sformatf(
+               "result %0d: got dropped %0d count %0d value %h, expected %0d %0d %h",
+               results_seen,
+               res.dropped,
+               res.count,
+               res.value,
+               e.dropped,
+               e.count,
+               e.value
+               ));
         end
         for (int j = 0; j < nw; j++) begin
           shadow[exp_waddr.pop_front()] = exp_wstate.pop_front();
         end
         for (int c = 0; c < NumCtx; c++) begin
           if (store[c] !== shadow[c]) begin
-            fail($sformatf("result %0d: context %0d holds %h, expected %h", results_seen, c,
-                           store[c], shadow[c]));
+            fail($sformatf(
+                 "result %0d: context %0d holds %h, expected %h",
+                 results_seen,
+                 c,
+                 store[c],
+                 shadow[c]
+                 ));
             break;
           end
         end
       end
       results_seen++;
     end
-    if (rst_ni && err.valid) begin
+    if (rst_n && err.valid) begin
       if (err_seen) fail("second error pulse");
       err_seen = 1;
       err_code = err.code;
     end
   end
 
-  // abort follows an error from the next cycle until the next job start
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) abort <= 1'b0;
-    else if (err.valid) abort <= 1'b1;
+  // abort follows an error, or a test's request, from the next cycle until the next job start
+  always @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) abort <= 1'b0;
+    else if (err.valid || force_abort) abort <= 1'b1;
     else if (job_start) abort <= 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    after_abort <= abort && !job_start;
   end
 
   // throughput watch
@@ -531,7 +562,7 @@ module tb_arith_dec
   int unsigned forward_stalls;
 
   always @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (rst_n) begin
       if (req_valid && req_ready && !abort) accepts++;
       if (watch && req_valid && !req_ready) refused++;
       if (stall_window) window_stalls++;
@@ -540,13 +571,15 @@ module tb_arith_dec
   end
 
   // request driver; stimulus changes and handshakes are sampled at the falling edge
+  bit stop_drive;
+
   task automatic drive(int unsigned gap_pct);
-    for (int i = 0; i < reqs.size(); i++) begin
+    for (int i = 0; i < reqs.size() && !stop_drive; i++) begin
       while ($urandom_range(99) < gap_pct) @(negedge clk_i);
       req = reqs[i];
       req_valid = 1'b1;
       #1;
-      while (!(req_ready || err_seen)) begin
+      while (!(req_ready || err_seen || stop_drive)) begin
         @(negedge clk_i);
         #1;
       end
@@ -562,7 +595,7 @@ module tb_arith_dec
     int unsigned first_accept;
     expect_case(cut);
     for (int c = 0; c < NumCtx; c++) begin
-      store[c] = init_ctx[c];
+      store[c]  = init_ctx[c];
       shadow[c] = init_ctx[c];
     end
     results_seen = 0;
@@ -596,15 +629,25 @@ module tb_arith_dec
     repeat (4) @(negedge clk_i);
     if (exp_err != ErrNone) begin
       if (!err_seen) fail($sformatf("%s: expected error %s, none reported", name, exp_err.name()));
-      else if (err_code != exp_err) fail($sformatf("%s: error %s, expected %s", name, err_code.name(), exp_err.name()));
+      else if (err_code != exp_err)
+        fail($sformatf("%s: error %s, expected %s", name, err_code.name(), exp_err.name()));
     end else begin
       if (err_seen) fail($sformatf("%s: unexpected error %s", name, err_code.name()));
       if (exp_res.size() != 0) fail($sformatf("%s: %0d results missing", name, exp_res.size()));
-      if (consumed != end_pos) fail($sformatf("%s: window at bit %0d, expected %0d", name, consumed, end_pos));
+      if (consumed != end_pos)
+        fail($sformatf("%s: window at bit %0d, expected %0d", name, consumed, end_pos));
       if (regular_bins != 32'(exp_regular) || bypass_bins != 32'(exp_bypass) ||
           term_bins != 16'(exp_term)) begin
-        fail($sformatf("%s: counters %0d %0d %0d, expected %0d %0d %0d", name, regular_bins,
-                       bypass_bins, term_bins, exp_regular, exp_bypass, exp_term));
+        fail($sformatf(
+             "%s: counters %0d %0d %0d, expected %0d %0d %0d",
+             name,
+             regular_bins,
+             bypass_bins,
+             term_bins,
+             exp_regular,
+             exp_bypass,
+             exp_term
+             ));
       end
     end
     if (exp_err != ErrNone && exp_res.size() != 0) begin
@@ -612,23 +655,30 @@ module tb_arith_dec
     end
     if (dense && refused != 0) fail($sformatf("%s: %0d cycles without acceptance", name, refused));
     if (forward_stalls != 0) fail($sformatf("%s: %0d forwarding stalls", name, forward_stalls));
-    $display("tb_arith_dec: %s requests %5d results %5d cycles %6d window stalls %5d%s", padded(name),
-             reqs.size(), results_seen, cycles, window_stalls,
+    $display("tb_arith_dec: %s requests %5d results %5d cycles %6d window stalls %5d%s", padded(
+             name), reqs.size(), results_seen, cycles, window_stalls,
              (exp_err != ErrNone) ? $sformatf(" error %s", exp_err.name()) : "");
     // drain the window of an aborted job
     exp_res.delete();
   endtask
 
   // table image load
-  task automatic load_tables(int unsigned bad_beat, int unsigned beats);
-    @(negedge clk_i);
-    tbl_load = 1'b1;
-    @(negedge clk_i);
-    tbl_load = 1'b0;
+  task automatic load_tables(int unsigned bad_beat, int unsigned beats, bit started = 1'b0);
+    if (!started) begin
+      @(negedge clk_i);
+      tbl_load = 1'b1;
+      @(negedge clk_i);
+      tbl_load = 1'b0;
+    end
     for (int b = 0; b < beats; b++) begin
       while ($urandom_range(99) < 30) @(negedge clk_i);
-      tbl_beat = '{data: image_beat(b), lo: '0, count: 5'(BeatBytes), last: (b == beats - 1),
-                   err: (b == bad_beat)};
+      tbl_beat = '{
+          data: image_beat(b),
+          lo: '0,
+          count: 5'(BeatBytes),
+          last: (b == beats - 1),
+          err: (b == bad_beat)
+      };
       tbl_valid = 1'b1;
       #1;
       while (!tbl_ready) begin
@@ -639,6 +689,62 @@ module tb_arith_dec
       tbl_valid = 1'b0;
     end
     while (tbl_busy) @(negedge clk_i);
+  endtask
+
+  // a job cut short by an abort or by a reset of the engine
+  task automatic interrupt_case(string name, bit by_reset);
+    int unsigned wait_cycles;
+    expect_case('1);
+    for (int c = 0; c < NumCtx; c++) begin
+      store[c]  = init_ctx[c];
+      shadow[c] = init_ctx[c];
+    end
+    results_seen = 0;
+    err_seen = 0;
+    stop_drive = 0;
+    @(negedge clk_i);
+    while (!idle) @(negedge clk_i);
+    job_start = 1'b1;
+    @(negedge clk_i);
+    job_start   = 1'b0;
+    wait_cycles = $urandom_range(200, 20);
+    fork
+      drive(10);
+      begin
+        repeat (wait_cycles) @(negedge clk_i);
+        if (by_reset) begin
+          local_rst = 1'b1;
+          #1;
+          if (req_ready || tbl_ready) fail($sformatf("%s: ready in reset", name));
+          repeat (3) @(negedge clk_i);
+          if (req_ready || tbl_ready) fail($sformatf("%s: ready in reset", name));
+        end else begin
+          force_abort = 1'b1;
+          @(negedge clk_i);
+          force_abort = 1'b0;
+          repeat (3) @(negedge clk_i);
+        end
+        stop_drive = 1'b1;
+      end
+    join
+    req_valid = 1'b0;
+    exp_res.delete();
+    if (by_reset) begin
+      // table load in the first cycle out of reset
+      local_rst = 1'b0;
+      tbl_load  = 1'b1;
+      @(negedge clk_i);
+      tbl_load = 1'b0;
+      if (!tbl_busy) fail($sformatf("%s: table load in the first cycle not taken", name));
+      load_tables(99, TableUsedBeats, 1'b1);
+      if (!tables_valid) fail($sformatf("%s: tables not valid after reload", name));
+    end else begin
+      repeat (4) @(negedge clk_i);
+      if (!idle) fail($sformatf("%s: not idle after the abort", name));
+    end
+    stop_drive = 0;
+    $display("tb_arith_dec: %s results %5d before the %s", padded(name), results_seen,
+             by_reset ? "reset" : "abort");
   endtask
 
   function automatic void set_window(int unsigned rmin, int unsigned rmax, int unsigned starve);
@@ -657,6 +763,9 @@ module tb_arith_dec
     req_valid = 1'b0;
     req = '0;
     stream_total = 0;
+    local_rst = 1'b0;
+    force_abort = 1'b0;
+    stop_drive = 1'b0;
     set_window(14, 40, 10);
     @(posedge rst_ni);
     repeat (3) @(negedge clk_i);
@@ -700,6 +809,18 @@ module tb_arith_dec
       for (int i = 0; i < 9; i++) stream[i] = (i < 8) || t[0];
       run_case($sformatf("offset %0d", 510 + t), 0, '1, 1'b0);
     end
+
+    // re-initialized offset of 511 after PCM samples
+    do gen_case(300, 3, 1); while (reinit_pos.size() == 0);
+    for (int i = 0; i < 9; i++) stream[reinit_pos[0]+i] = 1'b1;
+    run_case("re-initialized offset 511", 0, '1, 1'b0);
+
+    // abort and engine reset in mid-traffic
+    set_window(14, 40, 10);
+    gen_case(300, 3, 1);
+    interrupt_case("abort", 1'b0);
+    gen_case(300, 3, 1);
+    interrupt_case("reset", 1'b1);
 
     // a clean job after the errors
     set_window(14, 40, 10);

@@ -35,9 +35,15 @@ module tb_arith_enc
   logic [15:0] term_bins;
   logic idle;
 
+  // the bench's own reset lets a test reset the engine in mid-traffic
+  logic local_rst;
+  logic rst_n;
+
+  assign rst_n = rst_ni && !local_rst;
+
   slp_arith_enc u_dut (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .job_start_i   (job_start),
       .abort_i       (abort),
       .tbl_load_i    (tbl_load),
@@ -256,23 +262,27 @@ module tb_arith_enc
   endfunction
 
   // packed output and context writes
+  bit stop_drive;
+  bit after_abort;
   bit got_bits[$];
   int unsigned words;
   int unsigned lasts;
   int unsigned ready_pct;
 
   always @(posedge clk_i) begin
-    if (rst_ni && pack_valid && pack_ready) begin
+    if (rst_n && pack_valid && pack_ready) begin
       if (lasts != 0) fail("word after the last word");
+      if (after_abort) fail("word after an abort");
       if (pack.count > PackCountW'(PackW)) fail("word count above 64");
       for (int i = 0; i < pack.count; i++) got_bits.push_back(pack.data[PackW-1-i]);
       if (pack.align) while (got_bits.size() % 8 != 0) got_bits.push_back(1'b0);
       if (pack.last) lasts++;
       words++;
     end
-    if (rst_ni) begin
+    if (rst_n) begin
       for (int p = 0; p < 2; p++) begin
         if (ctx_wr[p].valid) begin
+          if (after_abort) fail("context write after an abort");
           if (exp_waddr.size() == 0) begin
             fail("context write beyond the requests");
           end else begin
@@ -281,8 +291,14 @@ module tb_arith_enc
             a = exp_waddr.pop_front();
             s = exp_wstate.pop_front();
             if (ctx_wr[p].addr != CtxW'(a) || ctx_wr[p].state !== s) begin
-              fail($sformatf("write port %0d: context %0d state %h, expected %0d %h", p,
-                             ctx_wr[p].addr, ctx_wr[p].state, a, s));
+              fail($sformatf(
+                   "write port %0d: context %0d state %h, expected %0d %h",
+                   p,
+                   ctx_wr[p].addr,
+                   ctx_wr[p].state,
+                   a,
+                   s
+                   ));
             end
           end
         end
@@ -300,19 +316,23 @@ module tb_arith_enc
   int unsigned run_stalls;
 
   always @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (rst_n) begin
       if (watch && req_valid && !req_ready) refused++;
       if (stall_run) run_stalls++;
     end
   end
 
+  always @(posedge clk_i) begin
+    after_abort <= abort && !job_start;
+  end
+
   task automatic drive(int unsigned gap_pct);
-    for (int i = 0; i < reqs.size(); i++) begin
+    for (int i = 0; i < reqs.size() && !stop_drive; i++) begin
       while ($urandom_range(99) < gap_pct) @(negedge clk_i);
       req = reqs[i];
       req_valid = 1'b1;
       #1;
-      while (!req_ready) begin
+      while (!(req_ready || stop_drive)) begin
         @(negedge clk_i);
         #1;
       end
@@ -335,6 +355,7 @@ module tb_arith_enc
     job_start = 1'b1;
     @(negedge clk_i);
     job_start = 1'b0;
+    abort = 1'b0;
     watch = dense;
     cycles = 0;
     fork
@@ -359,7 +380,8 @@ module tb_arith_enc
         break;
       end
     end
-    if (exp_waddr.size() != 0) fail($sformatf("%s: %0d context writes missing", name, exp_waddr.size()));
+    if (exp_waddr.size() != 0)
+      fail($sformatf("%s: %0d context writes missing", name, exp_waddr.size()));
     for (int c = 0; c < NumCtx; c++) begin
       if (store[c] !== final_ctx[c]) begin
         fail($sformatf("%s: context %0d holds %h, expected %h", name, c, store[c], final_ctx[c]));
@@ -368,8 +390,16 @@ module tb_arith_enc
     end
     if (regular_bins != 32'(exp_regular) || bypass_bins != 32'(exp_bypass) ||
         term_bins != 16'(exp_term)) begin
-      fail($sformatf("%s: counters %0d %0d %0d, expected %0d %0d %0d", name, regular_bins,
-                     bypass_bins, term_bins, exp_regular, exp_bypass, exp_term));
+      fail($sformatf(
+           "%s: counters %0d %0d %0d, expected %0d %0d %0d",
+           name,
+           regular_bins,
+           bypass_bins,
+           term_bins,
+           exp_regular,
+           exp_bypass,
+           exp_term
+           ));
     end
     if (dense && refused != 0) fail($sformatf("%s: %0d cycles without acceptance", name, refused));
     if (expect_runs && run_stalls == 0) fail($sformatf("%s: no run longer than a word", name));
@@ -377,14 +407,71 @@ module tb_arith_enc
              padded(name), reqs.size(), got_bits.size(), cycles, max_run, run_stalls);
   endtask
 
-  task automatic load_tables();
+  // a job cut short by an abort or by a reset of the engine
+  task automatic interrupt_case(string name, bit by_reset);
+    int unsigned wait_cycles;
+    for (int c = 0; c < NumCtx; c++) store[c] = init_ctx[c];
+    got_bits.delete();
+    lasts = 0;
+    stop_drive = 0;
     @(negedge clk_i);
-    tbl_load = 1'b1;
+    while (!idle) @(negedge clk_i);
+    job_start = 1'b1;
     @(negedge clk_i);
-    tbl_load = 1'b0;
+    job_start = 1'b0;
+    abort = 1'b0;
+    wait_cycles = $urandom_range(200, 20);
+    fork
+      drive(10);
+      begin
+        repeat (wait_cycles) @(negedge clk_i);
+        if (by_reset) begin
+          local_rst = 1'b1;
+          #1;
+          if (req_ready || tbl_ready || pack_valid) fail($sformatf("%s: active in reset", name));
+          repeat (3) @(negedge clk_i);
+          if (req_ready || tbl_ready || pack_valid) fail($sformatf("%s: active in reset", name));
+        end else begin
+          abort = 1'b1;
+          repeat (4) @(negedge clk_i);
+          if (!idle) fail($sformatf("%s: not idle after the abort", name));
+        end
+        stop_drive = 1'b1;
+      end
+    join
+    req_valid = 1'b0;
+    exp_waddr.delete();
+    exp_wstate.delete();
+    if (by_reset) begin
+      // table load in the first cycle out of reset
+      local_rst = 1'b0;
+      tbl_load  = 1'b1;
+      @(negedge clk_i);
+      tbl_load = 1'b0;
+      if (!tbl_busy) fail($sformatf("%s: table load in the first cycle not taken", name));
+      load_tables(1'b1);
+      if (!tables_valid) fail($sformatf("%s: tables not valid after reload", name));
+    end
+    stop_drive = 0;
+    $display("tb_arith_enc: %s bits %6d before the %s", padded(name), got_bits.size(),
+             by_reset ? "reset" : "abort");
+  endtask
+
+  task automatic load_tables(bit started = 1'b0);
+    if (!started) begin
+      @(negedge clk_i);
+      tbl_load = 1'b1;
+      @(negedge clk_i);
+      tbl_load = 1'b0;
+    end
     for (int b = 0; b < TableUsedBeats; b++) begin
-      tbl_beat = '{data: image_beat(b), lo: '0, count: 5'(BeatBytes),
-                   last: (b == TableUsedBeats - 1), err: 1'b0};
+      tbl_beat = '{
+          data: image_beat(b),
+          lo: '0,
+          count: 5'(BeatBytes),
+          last: (b == TableUsedBeats - 1),
+          err: 1'b0
+      };
       tbl_valid = 1'b1;
       #1;
       while (!tbl_ready) begin
@@ -407,6 +494,8 @@ module tb_arith_enc
     tbl_beat = '0;
     req_valid = 1'b0;
     req = '0;
+    local_rst = 1'b0;
+    stop_drive = 1'b0;
     ready_pct = 100;
     @(posedge rst_ni);
     repeat (3) @(negedge clk_i);
@@ -427,6 +516,15 @@ module tb_arith_enc
       gen_case(600, 2 + t % 4, 1);
       run_case($sformatf("random %0d", t), (t % 3) * 20, 1'b0, 1'b0);
     end
+
+    // abort and engine reset in mid-traffic, then a clean job
+    ready_pct = 80;
+    gen_case(300, 3, 1);
+    interrupt_case("abort", 1'b0);
+    gen_case(300, 3, 1);
+    interrupt_case("reset", 1'b1);
+    gen_case(300, 3, 1);
+    run_case("after interruptions", 10, 1'b0, 1'b0);
 
     // runs of outstanding bits longer than a pack word
     for (int t = 0; t < 3; t++) begin

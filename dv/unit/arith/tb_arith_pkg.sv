@@ -2,7 +2,8 @@ package tb_arith_pkg;
 
   import slp_pkg::*;
 
-  // rangeTabLPS of H.264 Table 9-44 and H.265 Table 9-52, entry pStateIdx * 4 + qRangeIdx
+  // rangeTabLPS of the two standards (H.264 Table 9-44), entry pStateIdx * 4 + qRangeIdx
+  // verilog_format: off
   localparam byte unsigned LpsRange[256] = '{
       128, 176, 208, 240, 128, 167, 197, 227, 128, 158, 187, 216, 123, 150, 178, 205,
       116, 142, 169, 195, 111, 135, 160, 185, 105, 128, 152, 175, 100, 122, 144, 166,
@@ -22,13 +23,14 @@ package tb_arith_pkg;
       6, 8, 9, 11, 6, 7, 9, 10, 6, 7, 8, 9, 2, 2, 2, 2
   };
 
-  // transIdxLPS of the same tables
+  // transIdxLPS (H.264 Table 9-45)
   localparam byte unsigned TransLps[64] = '{
       0, 0, 1, 2, 2, 4, 4, 5, 6, 7, 8, 9, 9, 11, 11, 12,
       13, 13, 15, 15, 16, 16, 18, 18, 19, 19, 21, 21, 22, 22, 23, 24,
       24, 25, 26, 26, 27, 27, 28, 29, 29, 30, 30, 30, 31, 32, 32, 33,
       33, 33, 34, 34, 35, 35, 35, 36, 36, 36, 37, 37, 37, 38, 38, 63
   };
+  // verilog_format: on
 
   function automatic int unsigned trans_mps(int unsigned p);
     return (p >= 62) ? p : p + 1;
@@ -172,7 +174,7 @@ package tb_arith_pkg;
     endfunction
 
     function void init();
-      range = 510;
+      range  = 510;
       offset = read_bits(9);
     endfunction
 
@@ -190,7 +192,7 @@ package tb_arith_pkg;
         p = TransLps[p];
       end else begin
         bin = mps;
-        p = trans_mps(p);
+        p   = trans_mps(p);
       end
       state = {mps, 6'(p)};
       while (range < 256) begin

@@ -16,7 +16,10 @@ UNIT_TESTS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 all: lint elab test
 
 # the continuous-integration run
-ci: lint elab test mutants
+ci:
+	$(MAKE) lint elab
+	$(MAKE) -j$(JOBS) test
+	$(MAKE) mutants
 
 # lint: Verilator -Wall and slang on each shipped build
 lint: $(addprefix lint-,$(VARIANTS))
@@ -34,7 +37,8 @@ elab-%:
 	@echo "elab $*: clean"
 
 # test: unit tests, then top-level tests
-test: model-check unit top
+test: model-check unit top-ci
+
 
 # reference model self-test: model encoder against model decoder and the thesis tables
 model-check:
@@ -52,6 +56,10 @@ unit-%:
 	@echo "PASS unit $*"
 
 -include dv/tb.mk
+
+# top-level tests in the simulator; Verilator runs them under make coverage
+top-ci: $(filter $(TB_BUILD)/sim-%,$(TB_RESULTS))
+	@dv/tests/ci_summary.sh $^
 
 # mutants: the drawn one-line faults of every admitted unit, each on its own copy
 MUTANT_UNITS := axi job port arith bits ctx avc hevc nbr

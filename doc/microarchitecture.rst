@@ -305,3 +305,12 @@ Only the bus drain is timed against ``BUS_TIMEOUT``. ``slp_job`` stops issuing b
 data of issued bursts, takes every R and B, and asserts ``eng_rst_req_o``
 once the bus and the port are idle. That reset reaches every unit and the
 registers through the reset synchronizer.
+
+Testbench probes
+----------------
+
+The top-level testbench binds checkers to these nets of both top levels, so
+they keep their names: ``ctx_rd``, ``ctx_state``, ``ctx_wr``, ``job_start``,
+``job_cfg``, ``job_active``, ``avc_done_valid``, ``hevc_done_valid``,
+``eng_rst_n``, and the stall causes ``stall_window``, ``stall_forward``,
+``bits_starved``, ``wait_mem``, ``wait_syn`` and ``stall_run``.

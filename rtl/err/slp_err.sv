@@ -69,7 +69,8 @@ module slp_err
     end else if (job_active_i && ev_any && (job_start_i || !err_valid_q)) begin
       err_valid_q <= 1'b1;
       err_code_q  <= ev_code;
-      err_pos_q   <= byte_pos_i;
+      // an overflow is found at the end of the slice; its position is the first byte that did not fit
+      err_pos_q   <= (ev_code == ErrStreamOverflow) ? slice_len_i + 32'd1 : byte_pos_i;
     end else if (job_start_i) begin
       err_valid_q <= 1'b0;
       err_code_q  <= ErrNone;

@@ -1,0 +1,398 @@
+Verification
+============
+
+The top-level testbench runs either variant of the engine against bus
+functional models and checks every output against the reference model
+(``slp_model_pkg``, see the model reference). It is module-based
+SystemVerilog with tasks, queues, classes and one DPI-C file, and runs in the
+simulator and in Verilator 5.052. Expected values come from the model only.
+The testbench never reads a value from the design to predict another.
+
+Testbench
+---------
+
+``tb_top`` instantiates ``slp_cabac_dec``, or ``slp_cabac_enc`` when
+``SLP_ENC`` is defined, and the models below. A test is chosen with
+``+TEST=<name>`` and seeded with ``+SEED=<n>``. Every random draw of the
+testbench and the model comes from their own seeded generators, so a seed
+gives the same stimulus in both simulators. A test ends with ``PASS <name>``
+or ``FAIL <name>: <first error>`` and a nonzero exit on failure. A cycle
+limit (``+CYCLES``, 4,000,000 by default) ends a hung test with a failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Role
+   * - ``slp_tb_axi_mem``
+     - AXI4 memory: sparse byte store, read and write latency drawn per
+       burst (up to 100 cycles in the tests), random ready on AR, AW and W,
+       random gaps on R and B, R beats of different IDs interleaved, per
+       range SLVERR or DECERR, extra latency or no answer at all. It resets
+       with the interconnect reset. It checks burst length, size, type and
+       the 4 KB boundary, WLAST, full strobes outside slice-byte writes,
+       valid and payload held until ready, eight reads and eight writes
+       outstanding at most, and that every written byte lies in a buffer
+       that the current test allows.
+   * - ``slp_tb_apb_host``
+     - APB4 requester with ``read`` and ``write`` tasks. It checks the setup
+       and access phases, known ``prdata`` and ``pslverr``, and no wait
+       states outside reset.
+   * - ``slp_tb_syn_driver``
+     - plays job scripts on the syntax port with random request gaps and
+       random ``syn_rsp_ready_i``, and checks each response in order
+       against the model: operation, status, bin values, ``cbf`` and
+       sub-block count. Damaged jobs are checked leniently: any status, but
+       only ``RspAborted`` after an abort or an end.
+   * - ``slp_tb_env``
+     - host: programs the registers, loads the table image, writes
+       descriptors and buffers, reads the completion ring and runs the
+       scoreboard.
+   * - ``slp_tb_ctx_probe``
+     - bound into the top level. It follows the active context bank through
+       its write port (``ctx_wr``), starting at each job's expected initial
+       states, checks every read of the bank against it and compares the
+       bank with the model after every block and at the end of each job.
+   * - ``slp_tb_stall_probe``
+     - bound into the top level; counts running cycles by stall cause for
+       the throughput tests.
+   * - ``slp_regs_dpi.c``
+     - compiles the software register header and returns its names and
+       values to ``regs_header``.
+
+The scoreboard compares, for every job checked exactly, the completion
+record (tag, code, flags, stream and record bytes, regular, bypass and
+terminate bins, blocks, and the error position of a failed job), the
+decoder's record stream beat by beat with the rest of the buffer left
+untouched, the encoder's slice bytes, every syntax response, and the context
+bank after every block. A job that the model expects to fail is checked for
+its code and ``NotRun`` flag. In ``enc_random`` the model also decodes the
+design's bytes, which must give back the input blocks.
+
+The probe connects to the nets of the top level that carry the context store
+ports of the microarchitecture (``ctx_rd``, ``ctx_state``, ``ctx_wr``,
+``job_start``, ``job_cfg``, ``job_active``) and the walks' ``done_valid``
+outputs. Because the design may forward a state between groups on one
+context without writing it each time, the order of writes is not checked,
+only the set of contexts that change and the bank after each block.
+
+Runs start from random register contents: Verilator builds with
+``--x-initial unique`` and runs with ``+verilator+rand+reset+2``, and the
+simulator runs the design part in two states from a seeded random start.
+Assertions are on in both.
+
+Running the tests
+-----------------
+
+``dv/tb.mk`` is included by the top-level Makefile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Target
+     - Action
+   * - ``make top``
+     - both variants in the simulator and in Verilator, every test of each
+       variant's list; results in ``build/tb/<sim>-<variant>/<test>.res``
+   * - ``make top-sim``, ``make top-vl``
+     - the same in one simulator
+   * - ``make corrupt``
+     - the whole corruption campaign of 1,000 slices in the simulator; the
+       regular list runs 100 of them
+   * - ``make planted``
+     - the deliberate test bugs below
+   * - ``TB_SEED=<n>``
+     - another seed for every run
+
+A run that ends without its own ``PASS`` line, including a missing tool, a
+crash or a time-out (``TB_TIME_LIMIT``, 900 s), counts as a failure.
+
+Tests
+-----
+
+Tests whose name carries no variant run on both builds. On the encoder the
+same scripts are coded from the model's records instead of decoded from its
+bytes.
+
+.. list-table:: Functional tests
+   :header-rows: 1
+   :widths: 18 57 25
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``smoke``
+     - the ID register, a table load and one short job of each standard
+     - use cases 1 and 3
+   * - ``regs``
+     - reset values, writable fields, reserved bits, read-only registers,
+       W1S and W1C bits, the 16-descriptor limit of ``DESC_TAIL``, a
+       ``CMPL_TAIL`` ahead of the head ignored, ``pslverr`` on unlisted
+       offsets
+     - registers of the interface specification
+   * - ``regs_header``
+     - every offset, field, identity and error code of the software
+       register header equals ``slp_pkg``
+     - register header
+   * - ``random``
+     - 30 random jobs mixing both standards, every block size, non-residual
+       bins, bypass groups, unit requests, PCM paths and snapshots, under
+       random bus and port timing
+     - use case 1, R2
+   * - ``thesis``
+     - the Ghent thesis's EG0 and UEG0 tables through the model's
+       binarizers, its initial states against the image, its worked 4x4
+       example and the UEG0 rows coded in a job, and the order of the
+       example's significance map contexts against its table B.11
+     - use case 1
+   * - ``avc_ctx``
+     - every H.264 category with its last coefficient at every list
+       position, frame and field; no context outside the standard's
+       ctxBlockCatOffset ranges changes
+     - R5
+   * - ``hevc_sizes``
+     - every H.265 size, component and scan, with and without sign hiding
+       and transquant bypass
+     - use case 1
+   * - ``sign_hiding``
+     - first and last significant positions three and four apart in every
+       size and scan
+     - corner case
+   * - ``last_final``
+     - 32x32 blocks with the last coefficient at the final scan position in
+       every component and scan
+     - corner case
+   * - ``escape``
+     - the longest legal escape of both standards (-32768 and 32767)
+     - corner case
+   * - ``same_ctx``
+     - dense sub-blocks whose significance flags share one context,
+       greater-than-1 runs at greater1Ctx 0 and 3, the 32x32 last prefix
+     - R1
+   * - ``all_coded``
+     - 32x32 and 16x16 blocks with every sub-block coded under 60 to 100
+       cycle B latency and 30% write readiness
+     - R4
+   * - ``ring``
+     - 24 back-to-back jobs on a fast bus, 16 descriptors queued while
+       disabled with a 17th tail write ignored, a full completion ring that
+       holds the 17th job, ``JOB_COUNT``
+     - queue of 16 jobs
+   * - ``wavefront``
+     - a snapshot job with nothing to restore, wavefront rows restoring the
+       row above, a dependent segment, a snapshot taken before the next
+       descriptor is read, and a snapshot job after a failed job, whose
+       begin is answered aborted
+     - R3
+   * - ``avc_widths``
+     - H.264 pictures 1, 2, 3 and 45 macroblocks wide cut into slices that
+       start in mid-row, with skipped and I_PCM macroblocks
+     - R14
+   * - ``terminate_pcm``
+     - end_of_slice bins of 0 in mid-slice and of 1 ending the job, I_PCM
+       and pcm_flag bins of 0 and 1, raw samples and re-initialization
+     - R2
+   * - ``stalls``
+     - clean jobs under 60 to 100 cycle latency, 25% bus readiness, long
+       parser gaps and 15% response readiness finish exactly, so neither
+       the watchdog nor the bus timeout fires
+     - R10
+   * - ``long_outstanding``
+     - bypass runs chosen to build outstanding-bit runs of about 40, 300 and
+       1,500 bits, each closed by a carry
+     - corner case
+   * - ``perf_dec``, ``perf_enc``
+     - 16 back-to-back H.265 jobs of 6 to 20 16x16 and 32x32 blocks at QP
+       22 statistics with 100-cycle memory latency; bins from the
+       completion records over the cycles from the first begin to the last
+       end must reach 1.4 (decoder) or 1.8 (encoder) per cycle
+     - use case 4, R12
+   * - ``enc_random``
+     - encoder bytes, responses, counts and contexts of 30 random jobs, and
+       the model decodes the design's bytes back to the input blocks
+     - use case 3
+   * - ``enc_roundtrip``
+     - the decoder's records of a slice, coded again, give the original
+       bytes
+     - use case 3
+   * - ``enc_capacity``
+     - a slice that fills its capacity exactly, one that ends at a 4 KB
+       boundary, overflow by one byte and in mid-slice with the exact bytes
+       needed and the error at the capacity plus one
+     - use case 3, corner case
+
+.. list-table:: Error and containment tests
+   :header-rows: 1
+   :widths: 18 57 25
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``err_arith_range``
+     - initial offsets of 511 and 510 and a re-initialization after PCM
+       samples reading 511; code and error position
+     - ``ErrArithRange``
+   * - ``err_egk_prefix``
+     - a level of magnitude 70,000 in each standard, whose prefix is one
+       longer than the legal limit
+     - ``ErrEgkPrefix``
+   * - ``err_level_range``
+     - -32769 and 32768 with legal prefixes in each standard
+     - ``ErrLevelRange``
+   * - ``err_underrun``
+     - slices cut short of the final terminate bin
+     - ``ErrSliceUnderrun``
+   * - ``err_trailing``
+     - a stray byte after the slice and a set alignment bit; padding with
+       cabac_zero_words must pass
+     - ``ErrTrailing``
+   * - ``err_term_value``
+     - a ``TermMustEnd`` bin that decodes 0
+     - ``ErrTermValue``, R7
+   * - ``err_record_overflow``
+     - a record capacity of about half the stream
+     - ``ErrRecordOverflow``
+   * - ``err_axi_read``
+     - DECERR or SLVERR on the input of a running job, on a descriptor and
+       on the table header (tables invalid until reloaded)
+     - ``ErrAxiRead``
+   * - ``err_axi_write``
+     - SLVERR and DECERR on output data
+     - ``ErrAxiWrite``
+   * - ``err_watchdog``
+     - a 40-cycle budget against a long job, then the default budget
+     - ``ErrWatchdog``
+   * - ``err_bus_timeout``
+     - a read that is never answered: the bus timeout and ``BUS_HANG``, a
+       soft reset that cannot drain, the pin reset that clears it
+     - ``ErrBusTimeout``, R10
+   * - ``err_desc``
+     - every descriptor check, half of them followed by a begin for the
+       failed job, then exact jobs
+     - ``ErrDesc``
+   * - ``err_tables``
+     - a job without tables, a table load refused while a job runs
+     - ``ErrTablesInvalid``
+   * - ``err_snapshot``
+     - snapshot jobs with nothing to restore
+     - ``ErrSnapshotInvalid``
+   * - ``err_request``
+     - residual requests with a size, component, scan or category out of
+       range
+     - ``ErrRequest``
+   * - ``err_parser_abort``
+     - ``SynAbort`` at a random point of a job
+     - ``ErrParserAbort``
+   * - ``err_host_abort``
+     - ``CTRL.ABORT`` while a begun job waits for the rest of its script
+     - ``ErrHostAbort``
+   * - ``err_prefetch_slice``
+     - DECERR on the input of the job prepared behind a long running job;
+       the running job is exact, the victim completes ``NotRun``
+     - R6
+   * - ``err_prefetch_init``
+     - SLVERR on the initial states of the prepared job
+     - R6
+   * - ``err_late_write``
+     - SLVERR, 400 cycles late, on the last burst of a job while the next
+       job runs; the error lands in the first job's record only
+     - R6
+   * - ``err_cmpl_write``
+     - SLVERR on a completion write: ``CMPL_ERR`` with its slot, the
+       interrupt, the ring held, then ``CMPL_ERR_CLEAR`` and the record
+       written again
+     - R8
+   * - ``enc_record_errors``
+     - bad magic or block tag, an empty listed sub-block, a sign hiding
+       parity violation, a short record stream; the code is checked, the
+       error position is informative only
+     - encoder record errors
+   * - ``corrupt``
+     - one random byte of each slice overwritten, each damaged job followed
+       by a clean one; see below
+     - use case 2, R7
+   * - ``reset_pin``
+     - pin reset of the engine, the interconnect and the parser in
+       mid-traffic; a register read and a syntax request waiting through it
+       complete together in the fifth cycle after the reset; the registers
+       after it, then exact jobs
+     - R9, resets
+   * - ``reset_soft``
+     - soft reset in mid-burst with the bus running on; every owed response
+       is ``RspAborted``, ``SOFT_RESET_DONE`` alone is set, then exact jobs
+     - R9, resets
+   * - ``reset_soft_parser``
+     - soft reset while requests wait for their responses behind a stalled
+       parser
+     - resets
+
+A last position outside the block (``ErrLastPos``) cannot be reached from a
+bitstream: the last position prefix is truncated unary with cMax
+(log2 size << 1) - 1 and its suffix has a fixed length, so every coded value
+lies inside the block. The check guards the walk and has no directed test.
+
+Corruption campaign
+~~~~~~~~~~~~~~~~~~~
+
+Each slice comes from the model's encoder and ends with ``TermMustEnd``. The
+slices carry no PCM samples, because those are raw bytes that no check of the
+engine can protect.
+One random byte is replaced by a different value, and the model decodes the
+damaged bytes as well. Where the model finds no error, the design must match
+it exactly. Every damaged job must end within four times the cycles of its
+clean twin plus 1,000 (both from the completion records), at least 95% must
+be flagged, and the clean job after each must be exact. The test prints the
+flagged share, the worst ratio to the bound, how often the design's code
+differs from the model's, and the count per error class.
+
+Cover points
+------------
+
+Each run prints these counts. The test that must reach each one is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Reached by
+   * - eight reads and eight writes outstanding
+     - ``perf_dec``, ``perf_enc``, ``all_coded``
+   * - R beats of different IDs interleaved
+     - ``random``, ``ring``
+   * - read and write error responses
+     - ``err_axi_read``, ``err_axi_write``, R6 and R8 tests
+   * - responses ``RspOk``, ``RspAborted``, ``RspEnded``
+     - ``random`` and the error tests
+   * - two context writes in a cycle, and two on one context
+     - ``same_ctx``, ``random``
+   * - every completion code of the error table except ``ErrLastPos``
+     - the error tests and ``corrupt``
+
+Deliberate test bugs
+--------------------
+
+Each fault is planted by ``dv/tests/plant_fault.sh`` in a copy of the RTL,
+never behind a switch in the product. It changes one net of the decoder's
+top level. ``make planted`` runs ``random`` on each copy and requires the
+message that names the fault.
+
+.. list-table:: Deliberate test bugs
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Fault
+     - Effect at the ports
+     - Message that catches it
+   * - coefficient
+     - coefficient 0 of every H.265 sub-block that holds one is written one
+       too large
+     - ``record beat ... expected``
+   * - context
+     - the state written to context 84 has its low bit flipped
+     - ``context read ... bank holds``
+   * - bins
+     - the completion record counts one regular bin too many
+     - ``regular bins ... in the completion record``

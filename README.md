@@ -1,0 +1,91 @@
+# Slipway-CABAC
+
+Slipway-CABAC is a CABAC residual entropy engine for H.264 and H.265 transform
+blocks, written in SystemVerilog for a 333 MHz clock in the ASAP7 reference
+flow. One source tree builds two variants with identical ports:
+`slp_cabac_dec` reads slice data and writes coefficient records, and
+`slp_cabac_enc` reads coefficient records and writes slice data. A host
+programs the engine over APB4 and queues job descriptors in memory, and the
+macroblock or CU parser of the surrounding codec sends its own bins and each
+transform block through a syntax port, in slice order.
+
+```
+        APB4 (host)                                  AXI4 128-bit manager
+            |                                                 |
+   +--------+------------------------ slp_job ----------------+--------+
+   | registers, descriptor ring, table load, read and write streams,   |
+   | completion ring, interrupt, soft reset with bus drain             |
+   +---+-------------------+------------------+---------------+-------+
+       | records (enc in)  | slice bytes      | init states   | records or
+   +---v-------+      +----v-----+       +----v-----+         | bytes out
+   | slp_avc   |      | slp_bits |       | slp_ctx  |         |
+   | slp_hevc  |      +----+-----+       +----+-----+         |
+   +--+----+---+           | bits             | states        |
+      |    | bin requests  |                  |               |
+      |  +-v---------------v------------------v-+             |
+      |  |      slp_port   ->   slp_arith        |<--- syntax port
+      |  +-----------------------------------------+   (bins, units,
+   +--v------+   slp_err: first error, watchdog, abort       residual blocks)
+   | slp_nbr |
+   +---------+
+```
+
+## Features
+
+- H.264 residual_block_cabac for categories 0 to 4 (4:2:0, frame and field),
+  coded_block_flag contexts from neighbors through a 512-macroblock line
+  buffer in one single-port macro.
+- H.265 residual_coding for 4x4 to 32x32 blocks, every component, all three
+  scans, sign data hiding, remaining levels with the Rice parameter and
+  escape, for 8-bit and 10-bit video.
+- Decoder engine with two regular bins, four bypass bins or one terminate bin
+  per cycle; encoder engine with two regular or four bypass bins per cycle
+  and a bounded outstanding-bit counter.
+- A syntax port that carries every bin of the slice, I_PCM raw bits with
+  re-initialization, context snapshots for wavefront rows and dependent slice
+  segments, and parser aborts.
+- A descriptor ring of 16 jobs with prefetch, a completion ring, table images
+  loaded by firmware (no table values in the RTL), and error containment per
+  job: every decoder error of the statement of work is flagged and the next
+  job decodes exactly.
+
+The specification is in `doc/`: `interface.rst` (ports, registers, memory
+structures, syntax port, jobs, errors), `microarchitecture.rst` (unit
+contracts), `units/` (one section per unit), `model.rst` (reference model),
+`verification.rst` (test plan), `design_review.rst`, `formal.rst`,
+`coverage.rst` and `implementation.rst`. The C register header is
+`sw/include/slp_regs.h`.
+
+## Building and testing
+
+The test command is
+
+```
+make ci
+```
+
+which runs `lint` (Verilator `-Wall` and slang on both builds), `elab`
+(synthesis reads both builds and refuses latches, loops and undriven or
+multiply driven nets), `test` (the reference model's self-test, every unit
+test and every top-level test of both variants in the simulator) and
+`mutants`. Other targets: `make coverage`, `make formal`, `make corrupt`
+(the full corruption campaign), `make synth`, `make pnr` and `make gate-sim`.
+Which tool runs each step, with versions, is in `tools/README.rst`.
+
+## Measured results
+
+| Figure | Target | Measured | Target name |
+| --- | --- | --- | --- |
+| decoder throughput, H.265 16x16 and 32x32 jobs, QP 22, 100-cycle memory latency | 1.4 bins per cycle | 1.62 | `make top` (test `perf_dec`) |
+| encoder throughput, same workload | 1.8 bins per cycle | 2.30 | `make top` (test `perf_enc`) |
+| corrupted slices flagged, one random byte each | 95 % of 1,000 | see below | `make corrupt` |
+| worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | see below | `make corrupt` |
+
+CORRUPTION_RESULTS
+
+Synthesis, layout and sign-off figures are in `doc/implementation.rst`,
+each with the target that measured it.
+
+## Known issues
+
+KNOWN_ISSUES

@@ -1,0 +1,255 @@
+Formal verification
+===================
+
+Five units are proved with SymbiYosys, each in its own folder under
+``formal/``. A folder holds the SymbiYosys job, a harness module that
+instantiates the unit and states its properties, and a bind file that states
+the same properties as concurrent assertions for simulation. The harness
+drives every input of the unit freely. Inputs are constrained only by the
+documented contracts of the unit's neighbors, and every such assumption is
+checked as an assertion in the bind file, so simulation of the whole engine
+tests it.
+
+``make formal`` runs every task of every job, each under a time limit of
+``FORMAL_TIME_LIMIT`` seconds (600 by default), and writes one result line per
+task to ``$(BUILD)/formal``. The target fails on any line that is not a pass,
+which includes a failed, undecided or errored proof, a time-out and a missing
+tool. The tools are SymbiYosys with Yosys and its ``read_slang`` front end, the
+solvers yices and bitwuzla, and abc.
+
+Method
+------
+
+Yosys reads the harness through ``read_slang``, which accepts immediate
+assertions and a clocked assertion of one expression, so the harness states
+its properties as immediate assertions in clocked blocks. The assertions of
+the RTL itself are compiled out in this flow.
+
+A property about every request, column, context or burst is proved for one of
+them chosen by the solver. A free input selects it and is held constant by an
+assumption against a registered copy of itself, and counters of the handshakes
+at the ports locate it. Because the choice is free, the proof holds for each of
+them. Every harness starts in reset and leaves ``rst_ni`` free afterwards, so
+resets in mid-traffic are part of every proof.
+
+The proofs are unbounded. Four jobs use k-induction, for which the harness
+adds auxiliary invariants that relate the unit's internal state to the
+harness's counters and copies (queue pointers and counts, the position of the
+watched item, the watched entry of a memory). They are proved like every
+other assertion and add no assumption. The FIFO proof uses property-directed
+reachability and needs none. A k-induction job whose step fails without a
+counterexample from its base case reports the proof as undecided, which fails
+the target. A deeper ``depth`` in the job then shows whether a real trace
+exists.
+
+Every job also has a ``cover`` task whose cover statements show that the
+interesting cases are reachable under the assumptions (a full queue, the
+largest number of bursts in flight, a snapshot taken in the cycle of a write),
+so that no assertion holds only because its condition never occurs.
+
+Results
+-------
+
+Times are for one task at a time on one machine. All tasks together take
+about three and a half minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 36 30
+
+   * - Job
+     - Unit and size
+     - Method
+     - Result
+   * - ``fifo``
+     - ``slp_fifo``, width 4, depth 4
+     - abc PDR, unbounded
+     - proved in 8 s, 3 covers reached by step 12
+   * - ``port_dec``
+     - ``slp_port_dec``, as built
+     - k-induction, depth 10, yices
+     - failed at step 5 (see Syntax port); with the soft reset excluded from
+       the begin handshake, proved in 13 s; 6 covers reached by step 14
+   * - ``nbr``
+     - ``slp_nbr`` with a model of the macro
+     - k-induction, depth 10, yices
+     - proved in 2 s, 5 covers reached by step 8
+   * - ``ctx``
+     - ``slp_ctx``, 512 contexts, two banks
+     - k-induction, depth 2, bitwuzla
+     - proved in 62 s, 4 covers reached by step 4
+   * - ``axi``
+     - ``slp_axi`` with all its streams
+     - k-induction, depth 2, yices
+     - proved in 14 s, 7 covers reached by step 14 in 62 s
+
+FIFO
+----
+
+The harness counts pushes and pops modulo 8 and watches one entry by its push
+index. Three properties hold:
+
+* ``count_o`` equals the pushes not yet popped and never exceeds the depth;
+* the watched entry is popped at its own pop index and carries the data it was
+  pushed with, so nothing is lost, duplicated or reordered;
+* while ``pop_ready_i`` is high, an entry leaves within as many cycles as the
+  FIFO is deep.
+
+``clear_i`` is free. The proof covers the one size above. Wider data only adds
+bits that move together, but other depths, including those that are not a
+power of two, are covered by simulation only.
+
+Syntax port
+-----------
+
+The harness numbers accepted requests and taken responses modulo 16 and
+watches one request by its number. It also counts the engine results that each
+requester has in flight. The properties are these:
+
+* a response is presented only while one is owed, and at most 11 are owed
+  (input queue, reorder buffer and response register);
+* while ``drain_i`` is high, ``idle_o`` is high only when no response is owed;
+* the response with the watched number echoes the watched request's op, so
+  every accepted request gets exactly one response, in request order;
+* the two walks are never granted in one cycle, the port's own request is
+  accepted only while no walk result is in flight and a walk request only while
+  no own result is, and a walk request reaches the engine unchanged.
+
+The contracts assumed of the neighbors are these:
+
+* ``job_start_i`` is high exactly in the cycle after a cycle in which
+  ``begin_o`` and ``head_valid_i`` are both high;
+* ``drain_i`` stays high until the engine reset, and may still be high in the
+  first cycles after it;
+* ``abort_i`` stays high until the next ``job_start_i``;
+* the engine answers accepted requests only, drops a request presented while
+  ``abort_i`` is high and every result in flight on ``abort_i``, and accepts a
+  request only while it holds at most two results.
+
+The ``prove`` task fails. A soft reset that starts in the cycle of ``begin_o``
+(``drain_i`` rises while the port waits for ``job_start_i``) stops
+``slp_job`` from offering the head, so ``job_start_i`` never comes. The begin
+request has already left the input queue and has no reorder buffer entry, so
+``idle_o`` goes high while its response is owed, the requests behind it are
+answered first, and the begin is never answered before the engine reset. A
+second case of the same cause was found with the first excluded: when
+``drain_i`` is high in the cycle of ``job_start_i``, the drain pops the next
+request and the begin's reorder buffer entry is written in its place, so that
+request is never answered. The ``exclude_start_drain`` task assumes that
+``drain_i`` is low while the begin handshake is in flight and proves every
+property.
+
+Response values, status codes, ``cbf`` and ``sb_count``, the job end, errors,
+``blocks_o``, ``wait_o`` and snapshots are not covered. ``idle_o`` outside a
+drain is not checked either, because it is also high in the cycle of
+``begin_o``, while the begin is owed, which the unit contract does not allow
+but which has no effect outside a drain.
+
+Neighbor line buffer
+--------------------
+
+The harness watches one word of the memory, which holds columns 2k and 2k+1,
+and keeps the last flags written to both columns. The macro is replaced by a
+model in the job folder that stores the watched word exactly and returns any
+value for a read of another word and for every cycle that does not follow a
+read. The read data is used only in the cycle after a read, so a use at any
+other time shows up as a wrong response. The properties are these:
+
+* a read is answered in the next cycle, and a read of a watched column returns
+  the flags last written to it;
+* every memory write of the watched word carries the last flags written to both
+  of its columns, so no word is written with a stale half;
+* a request that misses the held word reads its word from the memory in the
+  cycle it is taken, and the fill uses the read of the cycle before, so the
+  memory is never asked to read and write in one cycle;
+* as long as requests come only between ``job_start_i`` and ``job_end_i``, a
+  request held unchanged is taken within two cycles.
+
+The only contract assumed is that ``rd`` and ``wr`` are never both set. After a
+reset the flags of a column count as unknown until it is written again. The
+proof does not use the flop branch of ``slp_ram_1p`` and does not check
+``idle_o``.
+
+Context store
+-------------
+
+The harness watches one context and keeps its state in both banks as the unit
+contract defines it, together with the expected ``idle_state_o`` and the
+progress of a load. The properties are these:
+
+* every read port returns the last value written to the watched context in the
+  active bank, where ``wr_i[1]`` wins over ``wr_i[0]`` and a swap overrides
+  the writes of its cycle;
+* a swap from ``IdleTable`` makes the loaded state active (byte ``i`` of beat
+  ``b`` is state ``16*b+i``), and a swap from ``IdleSnapshot`` makes the
+  snapshot active;
+* a snapshot copies the active bank including the writes of its cycle;
+* ``idle_state_o`` follows the priority table of the unit contract.
+
+The only contract assumed is that ``swap_i`` never falls in ``IdleLoading``.
+The state of a context that has not been written or loaded since reset, and
+the data of a load that ends with an error beat, are not checked, and neither
+is the timing of ``init_ready_o``. A load takes 65 cycles, beyond the depth of
+the cover task, so a swap from ``IdleTable`` is proved but shown reachable only
+by the unit test.
+
+AXI master
+----------
+
+The harness counts bursts in flight per ID, as the slave sees them, and watches
+one write burst, picked freely at its AW handshake, from its AW length to the W
+beats of the same burst, which may run one burst ahead of the AW. The
+properties are these:
+
+* every AR and AW has 16-byte beats, is INCR, and stays inside a 4 KB page;
+* the watched burst gets exactly AWLEN + 1 W beats, with WLAST on the last one
+  only;
+* at most eight read bursts (AR handshake to the last R beat) and eight write
+  bursts (AW handshake to B) are in flight;
+* AR, AW and W keep valid high with a stable payload until ready.
+
+The slave is assumed to answer R only for an ID with a read burst in flight, to
+answer B only for an ID with a write burst in flight and only once the W data
+of a burst is complete, and to hold B with its payload while ``axi_bready_o``
+is low. The stream commands, their data, ``drain_i`` and the bus timeout are
+free. The number of R beats per burst, the data, WSTRB, the packets on the
+stream side, timeouts and error reports are not covered.
+
+Simulation
+----------
+
+Each bind file defines a checker module and binds it into every instance of
+its unit. The checker tracks every item instead of a watched one (a copy of
+the whole line buffer and of both context banks, a queue of the owed ops and of
+the AW lengths) and states each property as a concurrent assertion that
+reports with ``$error``. The contracts that the proof assumes are assertions
+there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - File
+     - Bound to
+     - Simulation runs
+   * - ``formal/fifo/slp_fifo_props_bind.sv``
+     - ``slp_fifo``
+     - top-level tests of both variants
+   * - ``formal/port_dec/slp_port_dec_props_bind.sv``
+     - ``slp_port_dec``
+     - top-level tests of the decoder
+   * - ``formal/nbr/slp_nbr_props_bind.sv``
+     - ``slp_nbr``
+     - top-level tests of both variants
+   * - ``formal/ctx/slp_ctx_props_bind.sv``
+     - ``slp_ctx``
+     - top-level tests of both variants
+   * - ``formal/axi/slp_axi_props_bind.sv``
+     - ``slp_axi``
+     - top-level tests of both variants
+
+The top-level tests compile the bind files after the testbench files, in the
+simulator and in Verilator. The encoder does not contain ``slp_port_dec``, so
+its runs leave that file out. The unit tests drive their units from
+behavioral models that do not keep every contract above, so they do not
+include the bind files.

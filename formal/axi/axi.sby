@@ -1,0 +1,31 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . slp_pkg.sv slp_fifo.sv slp_axi_fifo.sv slp_axi_track.sv slp_axi_queue.sv slp_axi_rd.sv slp_axi_wr_rec.sv slp_axi_wr_slice.sv slp_axi_wr_cmpl.sv slp_axi.sv axi_props.sv --top axi_props
+prep -top axi_props
+async2sync
+
+[files]
+../../rtl/include/slp_assert.svh
+../../rtl/pkg/slp_pkg.sv
+../../rtl/common/slp_fifo.sv
+../../rtl/job/slp_axi_fifo.sv
+../../rtl/job/slp_axi_track.sv
+../../rtl/job/slp_axi_queue.sv
+../../rtl/job/slp_axi_rd.sv
+../../rtl/job/slp_axi_wr_rec.sv
+../../rtl/job/slp_axi_wr_slice.sv
+../../rtl/job/slp_axi_wr_cmpl.sv
+../../rtl/job/slp_axi.sv
+axi_props.sv

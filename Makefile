@@ -19,6 +19,7 @@ all: lint elab test
 ci:
 	$(MAKE) lint elab
 	$(MAKE) -j$(JOBS) test
+	$(MAKE) -j$(JOBS) formal
 	$(MAKE) mutants
 
 # lint: Verilator -Wall and slang on each shipped build
@@ -56,6 +57,7 @@ unit-%:
 	@echo "PASS unit $*"
 
 -include dv/tb.mk
+-include formal/formal.mk
 
 # top-level tests in the simulator; Verilator runs them under make coverage
 top-ci: $(filter $(TB_BUILD)/sim-%,$(TB_RESULTS))

@@ -115,6 +115,7 @@ these cases. The job then fails as after any error.
 * An H.264 residual request before the first unit request of the job.
 * A bypass request with ``count`` 0 or above 16, a raw request with
   ``count`` above 16, or a terminate request with ``term`` 3.
+* A request with an op code above 8. Its response echoes the code.
 * A begin request while a job runs. That job fails, and the begin is then
   handled as usual once the job has ended.
 
@@ -129,7 +130,9 @@ A begin request waits until ``head_valid_i`` is high and no job of the port
 is running or ending, and not in the cycle in which ``job_end_o`` is high.
 The tags are then compared. On a match ``begin_o`` is high in the next cycle,
 and the begin is answered ``RspOk`` when ``job_start_i`` arrives. Requests
-after the begin wait until then. On a mismatch the begin is answered
+after the begin wait until then. The begin is owed from the cycle it leaves the
+input queue, so ``idle_o`` stays low until its reorder buffer entry is written.
+That entry is written ahead of any request still queued. On a mismatch the begin is answered
 ``RspAborted`` and the head job is left alone. Without a running job every
 other request is answered ``RspAborted`` at once.
 
@@ -167,9 +170,17 @@ outside a running job.
 Soft reset
 ----------
 
-While ``drain_i`` is high the port issues nothing, completes every owed
-response as ``RspAborted``, and takes and answers every new request the
-same way. Responses already completed before ``drain_i`` keep their status.
+While ``drain_i`` is high the port accepts no new request
+(``syn_req_ready_o`` is low) and issues nothing. Every owed response that is
+not yet complete becomes ``RspAborted``, and the requests left in the input
+queue are answered ``RspAborted`` in order. Responses completed before
+``drain_i`` keep their status, and the response register keeps its payload
+until it is taken.
+
+A begin that waits for ``job_start_i`` when ``drain_i`` rises is answered
+``RspAborted`` at once, because ``slp_job`` stops offering the head and the
+start may never come. The port then treats the job as running, so a
+``job_start_i`` that still arrives in the next cycle is taken as usual.
 
 Outputs for the job unit
 ------------------------
@@ -182,7 +193,7 @@ Outputs for the job unit
      - Meaning
    * - ``idle_o``
      - no response is owed: the input queue, the reorder buffer and the
-       response register are empty
+       response register are empty, and no begin waits for ``job_start_i``
    * - ``wait_o``
      - a job runs and the port waits on the parser: a response is held by
        ``syn_rsp_ready_i`` low, or no request is queued and no response is
@@ -199,5 +210,9 @@ engine, walk, job sequencer and error unit, with random backpressure on
 every channel and random result latency. It covers clean jobs of both
 standards, mismatched begins, parser aborts, rejected residual requests,
 ``TermMustEnd`` of 0, host aborts at random times, walk errors, trailing
-errors, early begins, a drain with requests in flight and a reset followed
-by requests. Expected responses come from the test's own job scripts.
+errors, early begins, rejected op codes, a drain with requests in flight
+and a reset followed by requests. The drain starts with the last job running,
+in its ``begin_o`` cycle (the sequencer then withholds ``job_start_i``) or in
+its ``job_start_i`` cycle, chosen by the seed. The test checks that no request
+is accepted during the drain and that ``idle_o`` stays low while a response
+is owed. Expected responses come from the test's own job scripts.

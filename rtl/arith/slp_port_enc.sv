@@ -82,12 +82,13 @@ module slp_port_enc
   logic [RobCountW-1:0] unused_done_idx_count;
   logic unused_inputs;
 
-  // request input, closed until the first cycle after reset
+  // request input, closed until the first cycle after reset and during a drain
   logic in_valid;
   logic in_pop;
   slp_syn_req_t in_req;
   logic in_ready;
   logic open_q;
+  logic req_open;
 
   slp_fifo #(
       .Width($bits(slp_syn_req_t)),
@@ -96,7 +97,7 @@ module slp_port_enc
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(syn_req_valid_i && open_q),
+      .push_valid_i(syn_req_valid_i && req_open),
       .push_ready_o(in_ready),
       .push_data_i (syn_req_i),
       .pop_valid_o (in_valid),
@@ -105,7 +106,8 @@ module slp_port_enc
       .count_o     (unused_in_count)
   );
 
-  assign syn_req_ready_o = in_ready && open_q;
+  assign req_open = open_q && !drain_i;
+  assign syn_req_ready_o = in_ready && req_open;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,7 +198,9 @@ module slp_port_enc
   // request checks
   always_comb begin
     req_bad = 1'b0;
-    if (in_req.op == SynResidual) begin
+    if (in_req.op > SynAbort) begin
+      req_bad = 1'b1;
+    end else if (in_req.op == SynResidual) begin
       if (is_hevc) begin
         req_bad = (in_req.resid.log2_size < 3'd2) || (in_req.resid.log2_size > 3'd5) ||
             (in_req.resid.c_idx == 2'd3) || (in_req.resid.scan_idx == 2'd3);
@@ -285,7 +289,18 @@ module slp_port_enc
     resid_push = 1'b0;
     unit_valid_o = 1'b0;
 
-    if (drain_i) begin
+    if (state_q == JobStarting) begin
+      // the begin is owed from its pop, so it takes the reorder buffer ahead of any request
+      // still queued; a drain answers it at once because job_start_i may never come
+      if (job_start_i || drain_i) begin
+        state_d = JobRunning;
+        rob_push = 1'b1;
+        rob_push_entry = '0;
+        rob_push_entry.op = SynBegin;
+        rob_push_entry.done = 1'b1;
+        rob_push_entry.status = drain_i ? RspAborted : RspOk;
+      end
+    end else if (drain_i) begin
       rem_valid_d = 1'b0;
       if (in_valid && rob_free) begin
         in_pop   = 1'b1;
@@ -316,9 +331,6 @@ module slp_port_enc
             in_pop   = 1'b1;
             rob_push = 1'b1;
           end
-        end
-
-        JobStarting: begin
         end
 
         JobRunning: begin
@@ -405,16 +417,6 @@ module slp_port_enc
 
     if (ending_d) begin
       state_d = JobEnding;
-    end
-
-    // job start pushes the response of its begin
-    if (state_q == JobStarting && job_start_i) begin
-      state_d = JobRunning;
-      rob_push = 1'b1;
-      rob_push_entry = '0;
-      rob_push_entry.op = SynBegin;
-      rob_push_entry.done = 1'b1;
-      rob_push_entry.status = drain_i ? RspAborted : RspOk;
     end
 
     if (err_d.valid) begin
@@ -647,7 +649,8 @@ module slp_port_enc
   assign err_o = err_q;
   assign blocks_o = blocks_q;
 
-  assign idle_o = !in_valid && !rem_valid_q && (rob_count_q == '0) && !out_valid_q;
+  assign idle_o = !in_valid && !rem_valid_q && (rob_count_q == '0) && !out_valid_q &&
+      (state_q != JobStarting);
   assign wait_o = (state_q == JobRunning) &&
       ((out_valid_q && !syn_rsp_ready_i) || (!in_valid && !rem_valid_q && rob_count_q == '0));
 
@@ -657,7 +660,8 @@ module slp_port_enc
       bin_req_hold,
       bin_req_valid_o && !bin_req_ready_i && state_q == JobRunning |=> bin_req_valid_o || abort_i || drain_i || state_q != JobRunning)
   `SLP_ASSERT(own_walk_exclusive, !(own_issue && (resid_open_q != '0)))
-  `SLP_ASSERT(start_after_begin, job_start_i |-> state_q == JobStarting)
+  `SLP_ASSERT(start_after_begin, job_start_i && !drain_i |-> state_q == JobStarting)
+  `SLP_ASSERT(no_request_in_drain, drain_i |-> !syn_req_ready_o)
   `SLP_ASSERT(rob_in_range, rob_count_q <= RobCountW'(RobDepth))
   `SLP_ASSERT(done_has_block, walk_done && state_q == JobRunning && !drain_i |-> done_idx_valid)
   `SLP_ASSERT(resid_count_bounded, resid_open_q >= (ResidDepth + 1)'(resid_count))

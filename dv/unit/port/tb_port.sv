@@ -550,7 +550,9 @@ module port_env
             after = 1;
           end
           JobBadResid: begin
-            req = bad_resid(job);
+            // an op code above the last operation is rejected like a bad residual request
+            if ($urandom_range(0, 3) == 0) req = make_req(slp_syn_op_e'($urandom_range(9, 15)));
+            else req = bad_resid(job);
             add(job, req, 0, 1, 0, '0);
             after = 1;
           end
@@ -603,6 +605,7 @@ module port_env
     end else begin
       logic presenting;
       presenting = syn_req_valid;
+      if (syn_req_valid && syn_req_ready && drain) fail("request accepted during the drain");
       if (syn_req_valid && syn_req_ready) begin
         void'(send_q.pop_front());
         presenting = 1'b0;
@@ -693,9 +696,9 @@ module port_env
     end else begin
       job_start <= 1'b0;
       if (begin_job) begin
-        if (!head_valid && !running) fail("begin without a ready job");
+        if (!head_valid && !running && !drain_phase) fail("begin without a ready job");
         if (running) fail("begin while a job runs");
-        job_start <= 1'b1;
+        job_start <= head_valid;
         job_cfg <= '0;
         job_cfg.standard <= stds[head_job];
         job_cfg.tag <= tags[head_job];
@@ -1028,11 +1031,20 @@ module port_env
     end
   end
 
+  // a drain owes a response for every accepted request, and the requests still in send_q
+  // were never accepted
+  always @(negedge clk) begin
+    if (rst_n && drain && idle && exp_q.size() > send_q.size()) begin
+      fail($sformatf("idle with %0d responses owed", exp_q.size() - send_q.size()));
+    end
+  end
+
   // main
 
   initial begin
     int timeout;
     int strays_sent;
+    int drain_mode;
     errors = 0;
     cycle = 0;
     rst_n = 1'b0;
@@ -1068,10 +1080,21 @@ module port_env
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
+    // the drain starts in the last job, in its begin_o cycle or in its job_start cycle
+    drain_mode = $urandom_range(0, 2);
     timeout = 0;
-    while (!(jobs_ended == NumJobs - 1 && running && exp_q.size() < 8) && timeout < 400000) begin
-      @(posedge clk);
-      timeout++;
+    if (drain_mode == 0) begin
+      while (!(jobs_ended == NumJobs - 1 && running && exp_q.size() < 8) && timeout < 400000) begin
+        @(posedge clk);
+        timeout++;
+      end
+    end else begin
+      @(negedge clk);
+      while (!(jobs_ended == NumJobs - 1 && (drain_mode == 1 ? begin_job : job_start)) &&
+             timeout < 400000) begin
+        @(negedge clk);
+        timeout++;
+      end
     end
     if (timeout >= 400000) begin
       fail($sformatf("timeout: %0d jobs ended, %0d responses owed", jobs_ended, exp_q.size()));
@@ -1102,7 +1125,8 @@ module port_env
       end
     end
 
-    // drain with the last job open and requests in flight
+    // drain with the last job open and requests in flight; requests not yet accepted stay
+    // unanswered
     drain_phase = 1'b1;
     drain_count = $urandom_range(5, 20);
     for (int i = 0; i < drain_count; i++) begin
@@ -1110,13 +1134,16 @@ module port_env
       req = random_req(NumJobs - 1, 1);
       add(NumJobs - 1, req, 0, 1, 0, '0);
     end
-    drain <= 1'b1;
+    if (drain_mode == 0) drain <= 1'b1;
+    else drain = 1'b1;
     timeout = 0;
-    while ((exp_q.size() != 0 || !idle) && timeout < 10000) begin
+    while ((exp_q.size() != send_q.size() || !idle) && timeout < 10000) begin
       @(posedge clk);
       timeout++;
     end
-    if (timeout >= 10000) fail($sformatf("drain did not finish, %0d owed", exp_q.size()));
+    if (timeout >= 10000) begin
+      fail($sformatf("drain did not finish, %0d owed", exp_q.size() - send_q.size()));
+    end
 
     // reset after the drain, then requests from the first cycle after it
     rst_n <= 1'b0;
@@ -1136,8 +1163,9 @@ module port_env
     end
     if (exp_q.size() != 0) fail("no response after reset");
 
-    $display("%s: jobs %0d, responses %0d (%0d ok, %0d aborted)", Encoder ? "encoder" : "decoder",
-             jobs_ended, responses, ok_responses, aborted_responses);
+    $display("%s: jobs %0d, responses %0d (%0d ok, %0d aborted), drain mode %0d",
+             Encoder ? "encoder" : "decoder", jobs_ended, responses, ok_responses,
+             aborted_responses, drain_mode);
     finished_o = 1'b1;
   end
 

@@ -68,8 +68,8 @@ about three and a half minutes.
    * - ``port_dec``
      - ``slp_port_dec``, as built
      - k-induction, depth 10, yices
-     - failed at step 5 (see Syntax port); with the soft reset excluded from
-       the begin handshake, proved in 13 s; 6 covers reached by step 14
+     - proved in 30 s; the task without a soft reset in the begin
+       handshake proved in 29 s; 6 covers reached by step 14
    * - ``nbr``
      - ``slp_nbr`` with a model of the macro
      - k-induction, depth 10, yices
@@ -126,24 +126,20 @@ The contracts assumed of the neighbors are these:
   ``abort_i`` is high and every result in flight on ``abort_i``, and accepts a
   request only while it holds at most two results.
 
-The ``prove`` task fails. A soft reset that starts in the cycle of ``begin_o``
-(``drain_i`` rises while the port waits for ``job_start_i``) stops
-``slp_job`` from offering the head, so ``job_start_i`` never comes. The begin
-request has already left the input queue and has no reorder buffer entry, so
-``idle_o`` goes high while its response is owed, the requests behind it are
-answered first, and the begin is never answered before the engine reset. A
-second case of the same cause was found with the first excluded: when
-``drain_i`` is high in the cycle of ``job_start_i``, the drain pops the next
-request and the begin's reorder buffer entry is written in its place, so that
-request is never answered. The ``exclude_start_drain`` task assumes that
-``drain_i`` is low while the begin handshake is in flight and proves every
-property.
+The ``prove`` task first failed. A soft reset that started in the cycle of
+``begin_o`` stopped ``slp_job`` from offering the head, so ``job_start_i``
+never came, and the begin, which had left the input queue without a reorder
+buffer entry, was never answered. With that case excluded, a second one was
+found: when ``drain_i`` was high in the cycle of ``job_start_i``, the drain
+popped the next request and the begin's entry was written in its place. The
+port now writes the begin's entry before any queued request is popped, and
+answers it ``RspAborted`` when the drain comes first, so both tasks prove
+every property. The ``exclude_start_drain`` task is kept as the proof of the
+other properties under the old assumption.
 
 Response values, status codes, ``cbf`` and ``sb_count``, the job end, errors,
 ``blocks_o``, ``wait_o`` and snapshots are not covered. ``idle_o`` outside a
-drain is not checked either, because it is also high in the cycle of
-``begin_o``, while the begin is owed, which the unit contract does not allow
-but which has no effect outside a drain.
+drain is not checked either.
 
 Neighbor line buffer
 --------------------

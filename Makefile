@@ -69,6 +69,10 @@ MUTANT_UNITS := axi job port arith bits ctx avc hevc nbr
 mutants:
 	dv/mutants/run.sh dv/mutants/mutants.tsv "$(MUTANT_UNITS)" $(BUILD)/mutants
 
+# equivalence proofs of mutants that no test can kill (about ten minutes each)
+mutants-equiv:
+	for proof in dv/mutants/equiv/*/prove.sh; do $$proof $(BUILD)/equiv/$$(basename $$(dirname $$proof)) || exit 1; done
+
 # synth: both builds at 333 MHz at the ASAP7 slow corner
 synth: $(addprefix synth-,$(VARIANTS))
 

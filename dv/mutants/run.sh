@@ -15,22 +15,7 @@ run_one() {
   local copy=$out/$id
   rm -rf "$copy" && mkdir -p "$copy"
   cp -r rtl dv lint tools Makefile "$copy"/
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-where = [i for i, text in enumerate(lines) if text.strip() == old]
-if line - 1 in where:
-    at = line - 1
-elif len(where) == 1:
-    at = where[0]
-else:
-    sys.exit(1)
-indent = lines[at][: len(lines[at]) - len(lines[at].lstrip())]
-lines[at] = indent + new
-open(path, "w").write("\n".join(lines))
-PY
-  then
+  if ! python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new"; then
     echo "$id ERROR: the drawn line is gone from $file"
     return
   fi
@@ -38,7 +23,10 @@ PY
   (cd "$copy" && timeout "$limit" make -s "$test" BUILD=build > mutant.log 2>&1)
   local status=$?
   if [[ $status -eq 0 ]]; then
-    if grep -q "^$id"$'\t' "$waivers" 2>/dev/null; then
+    if [[ -d dv/mutants/equiv/$id ]]; then
+      echo "$id EQUIVALENT: proof in dv/mutants/equiv/$id (make mutants-equiv)"
+      rm -rf "$copy"
+    elif grep -q "^$id"$'\t' "$waivers" 2>/dev/null; then
       echo "$id WAIVED $test: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
     else
       echo "$id SURVIVED $test ($file:$line)"
@@ -67,4 +55,4 @@ ran=$(grep -c . "$out/results.txt")
 bad=$(grep -Ec ' (SURVIVED|ERROR)' "$out/results.txt")
 waived=$(grep -c ' WAIVED ' "$out/results.txt")
 echo "mutants run: $ran, survived or in error: $bad, waived: $waived"
-[[ $bad -eq 0 && $waived -le 2 ]]
+[[ $ran -gt 0 && $bad -eq 0 && $waived -le 2 ]]

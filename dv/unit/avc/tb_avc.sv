@@ -352,6 +352,7 @@ module avc_dec_env (
         bin_res_valid <= 1'b1;
         bin_res <= item.res;
       end
+      if (abort && bin_req_valid) fail("bin request offered while abort is high");
       if (bin_req_valid && bin_req_ready) begin
         item.res = execute(bin_req);
         bins_served += int'(item.res.count);
@@ -445,6 +446,7 @@ module avc_dec_env (
     block_end.delete();
     exp_blocks.delete();
     served.delete();
+    got_beats.delete();
     bin_ptr   = 0;
     prev_exec = 1'b0;
     prev_ones = 1'b0;
@@ -742,6 +744,10 @@ module avc_enc_env (
   slp_err_ev_t err;
   logic idle;
   logic nbr_idle;
+  logic err_abort;
+  logic host_abort;
+
+  assign abort = err_abort || host_abort;
 
   slp_avc_enc dut (
       .clk_i          (clk),
@@ -800,6 +806,8 @@ module avc_enc_env (
   int bins_taken;
   longint busy_cycles;
   bit in_job;
+  bit aborted;
+  int aborts_on_request;
 
   slp_gen gen;
   slp_avc_walk mwalk;
@@ -960,6 +968,7 @@ module avc_enc_env (
       bin_req_ready <= 1'b0;
     end else begin
       bin_req_ready <= ($urandom_range(0, 4) != 0);
+      if (abort && bin_req_valid) fail("bin request offered while abort is high");
       if (bin_req_valid && bin_req_ready) begin
         int count;
         count = int'(bin_req.count);
@@ -1022,9 +1031,9 @@ module avc_enc_env (
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) abort <= 1'b0;
-    else if (job_start) abort <= 1'b0;
-    else if (err.valid) abort <= 1'b1;
+    if (!rst_n) err_abort <= 1'b0;
+    else if (job_start) err_abort <= 1'b0;
+    else if (err.valid) err_abort <= 1'b1;
   end
 
   always @(posedge clk) begin
@@ -1045,6 +1054,7 @@ module avc_enc_env (
     bin_ptr = 0;
     exp_err = ErrNone;
     got_err = ErrNone;
+    aborted = 1'b0;
     mwalk.start_job();
     coder.bin_trace.delete();
     coder.failed = 1'b0;
@@ -1056,6 +1066,7 @@ module avc_enc_env (
     job_start <= 1'b1;
     @(posedge clk);
     job_start <= 1'b0;
+    host_abort <= 1'b0;
     in_job = 1'b1;
   endtask
 
@@ -1103,6 +1114,7 @@ module avc_enc_env (
       timeout++;
       if (exp_err == ErrNone && ops.size() == 0 && exp_done.size() == 0 && idle) break;
       if (exp_err != ErrNone && got_err != ErrNone && idle && nbr_idle && beats.size() == 0) break;
+      if (aborted && idle && nbr_idle && beats.size() == 0) break;
     end
     if (timeout >= 100000) begin
       fail($sformatf(
@@ -1114,7 +1126,7 @@ module avc_enc_env (
     end
     if (got_err != exp_err)
       fail($sformatf("error %s, expected %s", got_err.name(), exp_err.name()));
-    if (exp_err == ErrNone && bin_ptr != exp_bins.size()) begin
+    if (exp_err == ErrNone && !aborted && bin_ptr != exp_bins.size()) begin
       fail($sformatf("%0d of %0d bins coded", bin_ptr, exp_bins.size()));
     end
     if (exp_err == ErrNone && beats.size() != 0) fail("records left unread");
@@ -1126,11 +1138,35 @@ module avc_enc_env (
     repeat ($urandom_range(1, 4)) @(posedge clk);
   endtask
 
+  // abort from outside the walk, as another unit's error raises it, on a request the
+  // engine has not taken, or at the end when the job has no such cycle
+  task automatic abort_job(slp_job job);
+    job_name = $sformatf("job %0d abort", job.tag);
+    start_job(job.field_pic);
+    foreach (job.items[i]) begin
+      if (job.items[i].req.op == SynUnit) add_unit(job.items[i].req.unit);
+      else if (job.items[i].req.op == SynResidual)
+        add_block(job.items[i].blk, job.field_pic, FaultNone);
+    end
+    beats_last = 1'b1;
+    repeat ($urandom_range(0, 300)) @(posedge clk);
+    while (!(bin_req_valid && !bin_req_ready)) begin
+      if (ops.size() == 0 && exp_done.size() == 0 && idle) break;
+      @(posedge clk);
+    end
+    if (bin_req_valid && !bin_req_ready) aborts_on_request++;
+    host_abort <= 1'b1;
+    aborted = 1'b1;
+    finish_job();
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
     busy_cycles = 0;
     in_job = 1'b0;
+    aborts_on_request = 0;
+    host_abort = 1'b0;
     finished_o = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     seed = seed + 1000;
@@ -1155,6 +1191,7 @@ module avc_enc_env (
       fault_e fault;
       fault = (j % 5 == 4) ? fault_e'($urandom_range(1, 4)) : FaultNone;
       run_job(gen.avc_job(j), fault);
+      if (j % 10 == 3) abort_job(gen.avc_job(2000 + j));
       if (j == RandomJobs / 2) begin
         // reset in the middle of a job, then carry on
         slp_job job;
@@ -1179,6 +1216,8 @@ module avc_enc_env (
     $display("encoder: blocks %0d, bins %0d, %0d busy cycles (%0.2f bins per cycle)", blocks_done,
              bins_taken, busy_cycles, real'(bins_taken) / real'(busy_cycles));
     if (blocks_done < 1000) fail("too few blocks");
+    $display("encoder: %0d aborts met a request on offer", aborts_on_request);
+    if (aborts_on_request < 10) fail($sformatf("only %0d aborts met a request", aborts_on_request));
     finished_o = 1'b1;
   end
 

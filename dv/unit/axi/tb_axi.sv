@@ -305,6 +305,8 @@ module tb_axi;
   int unsigned bus_errs_seen = 0;
 
   longint unsigned drain_start = 0;
+  bit aw_watch = 1'b0;
+  logic [AxiIdW-1:0] aw_order[$];
   bit ar_prev_valid = 1'b0;
   bit ar_prev_hs = 1'b0;
   bit aw_prev_valid = 1'b0;
@@ -561,6 +563,9 @@ module tb_axi;
       while (u_mem.aw_log.size() != 0) begin
         aw_event_t a;
         a = u_mem.aw_log.pop_front();
+        if (aw_watch) begin
+          aw_order.push_back(a.id);
+        end
         if (a.id == IdRecordWr && a.len != 0) begin
           for (int unsigned i = 0; i <= a.len; i++) begin
             if (hdr_slot.exists((a.addr >> 4) + i)) begin
@@ -1245,6 +1250,119 @@ module tb_axi;
     drain <= 1'b0;
     @(posedge clk_i);
     clear_streams();
+    first_commands();
+  endtask
+
+  // the drain leaves every stream empty, so commands offered in the first cycle after it
+  // ends are taken at once
+  task automatic first_commands();
+    slp_stream_cmd_t c;
+    #1;
+    for (int s = 0; s < RdStreams; s++) begin
+      rd_cmd[s] = make_rd_cmd(s);
+      rd_cmd_valid[s] = 1'b1;
+    end
+    c.addr = AddrW'(next_addr(1'b1, WrRecord, WrRegionBase + RegionSize * WrRecord, 16, 16));
+    c.len = 32'd16;
+    c.slot = next_wr_slot(WrRecord);
+    wr_cmd[WrRecord] = c;
+    wr_cmd_valid[WrRecord] = 1'b1;
+    tick();
+    for (int s = 0; s < RdStreams; s++) begin
+      if (!rd_cmd_hs[s]) begin
+        fail($sformatf("stream %0d: read command not taken in the first cycle after a drain", s));
+      end
+    end
+    if (!wr_cmd_hs[WrRecord]) begin
+      fail("record command not taken in the first cycle after a drain");
+    end
+    while (rd_cmd_valid != '0 || wr_cmd_valid[WrRecord]) begin
+      rd_cmd_valid = rd_cmd_valid & ~rd_cmd_hs;
+      if (wr_cmd_hs[WrRecord]) begin
+        wr_cmd_valid[WrRecord] = 1'b0;
+      end
+      if (rd_cmd_valid != '0 || wr_cmd_valid[WrRecord]) begin
+        tick();
+      end
+    end
+  endtask
+
+  // with record and slice bursts all waiting behind a stalled AW channel, the round-robin
+  // arbiter must alternate between the two streams until one runs out
+  task automatic aw_order_phase();
+    localparam int unsigned RecBursts = 4;
+    localparam int unsigned SliceBursts = 3;
+    int unsigned n;
+    int unsigned left_rec;
+    int unsigned left_slice;
+    addr_t a;
+    mem_profile(2, 40, 0, 100, 100);
+    u_mem.aw_pct = 0;
+    wait_cycles(3);
+
+    // header-only blocks, one single-beat burst each
+    a = next_addr(1'b1, WrRecord, WrRegionBase + RegionSize * WrRecord, 16 * RecBursts, 16);
+    send_wr_cmd(WrRecord, a, 16 * RecBursts, next_wr_slot(WrRecord));
+    repeat (RecBursts) begin
+      slp_rec_beat_t beat;
+      for (int k = 0; k < 4; k++) begin
+        beat.data[32*k+:32] = rnd();
+      end
+      beat.hdr = 1'b1;
+      rec_beat = beat;
+      rec_valid = 1'b1;
+      do tick(); while (!rec_hs);
+      rec_valid = 1'b0;
+    end
+
+    // one full beat per slice packet, one burst each
+    repeat (SliceBursts) begin
+      slp_byte_beat_t beat;
+      a = next_addr(1'b1, WrSlice, WrRegionBase + RegionSize * WrSlice, 16, 16);
+      send_wr_cmd(WrSlice, a, 116, next_wr_slot(WrSlice));
+      for (int k = 0; k < 4; k++) begin
+        beat.data[32*k+:32] = rnd();
+      end
+      beat.count = 5'd16;
+      beat.last = 1'b1;
+      byte_beat = beat;
+      byte_valid = 1'b1;
+      do tick(); while (!byte_hs);
+      byte_valid = 1'b0;
+    end
+
+    wait_cycles(20);
+    aw_order.delete();
+    aw_watch = 1'b1;
+    u_mem.aw_pct = 100;
+    n = 0;
+    while (aw_order.size() < RecBursts + SliceBursts && n < 1000) begin
+      tick();
+      n++;
+    end
+    aw_watch = 1'b0;
+    if (aw_order.size() != RecBursts + SliceBursts) begin
+      fail($sformatf("aw order: %0d of %0d bursts issued", aw_order.size(),
+                     RecBursts + SliceBursts));
+    end else begin
+      left_rec = RecBursts;
+      left_slice = SliceBursts;
+      foreach (aw_order[i]) begin
+        if (i > 0 && aw_order[i] == aw_order[i-1] &&
+            ((aw_order[i] == IdRecordWr) ? left_slice : left_rec) != 0) begin
+          fail($sformatf("aw order: ID %0d granted twice in a row while the other stream waited",
+                         aw_order[i]));
+        end
+        if (aw_order[i] == IdRecordWr) begin
+          left_rec--;
+        end else begin
+          left_slice--;
+        end
+      end
+    end
+    mem_profile(2, 40, 10, 100, 70);
+    settle("aw order");
+    $display("aw order: %p", aw_order);
   endtask
 
   task automatic reset_phase();
@@ -1397,6 +1515,7 @@ module tb_axi;
     hang_phase(300);
     hang_phase(0);
     random_phase("after hang", 6000);
+    aw_order_phase();
 
     $display("packets %0d/%0d/%0d/%0d (%0d cut), write jobs verified %0d, completions %0d",
              packets[0], packets[1], packets[2], packets[3], cut_packets, jobs_verified,

@@ -1,0 +1,46 @@
+# M16 changes only the reset value of ky_term_q. The flag is read only in the y
+# prefix, and every block reaches that phase through a block start, which clears
+# the flag. That argument needs the walk's history, so the loop through seq_q, res,
+# nx, hold_nx_q and the knowledge resets is left unmatched, together with the reset
+# of the wrapper, and is proved as one sequential partition from reset by PDR.
+# Every other net is matched by name and proved as a cut point.
+
+[gold]
+read_slang -DSYNTHESIS -I gold gold/slp_pkg.sv gold/slp_hevc_pkg.sv gold/slp_hevc_dec_req.sv dec_req_reset_wrap.sv --top dec_req_reset_wrap
+prep -flatten -top dec_req_reset_wrap
+
+[gate]
+read_slang -DSYNTHESIS -I gate gate/slp_pkg.sv gate/slp_hevc_pkg.sv gate/slp_hevc_dec_req.sv dec_req_reset_wrap.sv --top dec_req_reset_wrap
+prep -flatten -top dec_req_reset_wrap
+
+[match *]
+gold-nomatch started_q
+gate-nomatch started_q
+gold-nomatch start_rst_n
+gate-nomatch start_rst_n
+gold-nomatch u_req.rst_ni
+gate-nomatch u_req.rst_ni
+gold-nomatch u_req.ky_term_q
+gate-nomatch u_req.ky_term_q
+gold-nomatch u_req.y_term
+gate-nomatch u_req.y_term
+gold-nomatch u_req.seq_q
+gate-nomatch u_req.seq_q
+gold-nomatch u_req.seq_d
+gate-nomatch u_req.seq_d
+gold-nomatch u_req.res
+gate-nomatch u_req.res
+gold-nomatch u_req.nx
+gate-nomatch u_req.nx
+gold-nomatch u_req.hold_nx_q
+gate-nomatch u_req.hold_nx_q
+gold-nomatch u_req.res_reset
+gate-nomatch u_req.res_reset
+gold-nomatch u_req.apply_reset
+gate-nomatch u_req.apply_reset
+
+# initial values are kept (xprop off), so the wrapper's first cycle resets both copies
+[strategy pdr]
+use sby
+xprop off
+engine abc pdr

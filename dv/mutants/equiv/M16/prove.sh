@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# eqy proof that mutant M16 leaves the ports of slp_hevc_dec_req unchanged, and so
+# those of the H.265 unit that instantiates it; run from the repository root with
+# an optional work folder (default build/equiv/M16)
+set -euo pipefail
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../../.." && pwd)
+work=$(realpath -m "${1:-$root/build/equiv/M16}")
+id=M16
+
+rm -rf "$work"
+mkdir -p "$work/gold" "$work/gate"
+for side in gold gate; do
+  cp "$root/rtl/include/slp_assert.svh" "$root/rtl/pkg/slp_pkg.sv" \
+     "$root/rtl/hevc/slp_hevc_pkg.sv" "$root/rtl/hevc/slp_hevc_dec_req.sv" "$work/$side/"
+done
+cp "$here/M16.eqy" "$here/dec_req_reset_wrap.sv" "$work/"
+
+# the gate is the mutant row of the table, applied as the mutant runner applies it
+python3 - "$root/dv/mutants/mutants.tsv" "$id" "$work/gate" <<'PY'
+import csv, os, sys
+table, ident, gate = sys.argv[1:]
+rows = [r for r in csv.DictReader(open(table), delimiter="\t") if r["id"] == ident]
+if len(rows) != 1:
+    sys.exit(f"{ident}: not in the table")
+row = rows[0]
+path = os.path.join(gate, os.path.basename(row["file"]))
+lines = open(path).read().split("\n")
+at = int(row["line"]) - 1
+if lines[at].strip() != row["old"]:
+    sys.exit(f"{ident}: line {row['line']} of {row['file']} no longer reads as drawn")
+lines[at] = lines[at][: len(lines[at]) - len(lines[at].lstrip())] + row["new"]
+open(path, "w").write("\n".join(lines))
+PY
+if cmp -s "$work/gold/slp_hevc_dec_req.sv" "$work/gate/slp_hevc_dec_req.sv"; then
+  echo "$id: the mutant was not applied"
+  exit 1
+fi
+
+cd "$work"
+eqy -f -j "${EQY_JOBS:-2}" M16.eqy > eqy.log 2>&1 || true
+tail -1 eqy.log
+grep -q "DONE (PASS" eqy.log

@@ -3,14 +3,18 @@ module slp_rst_sync #(
 ) (
     input  logic clk_i,
     input  logic rst_ni,
+    input  logic clear_i,
     output logic rst_no
 );
 
   logic [Stages-1:0] sync_q;
 
-  // asserts asynchronously, releases on the clock
+  // asserts asynchronously on the pin, or on the clock for a requested clear;
+  // releases on the clock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      sync_q <= '0;
+    end else if (clear_i) begin
       sync_q <= '0;
     end else begin
       sync_q <= {sync_q[Stages-2:0], 1'b1};

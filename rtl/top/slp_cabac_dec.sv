@@ -60,21 +60,22 @@ module slp_cabac_dec
   // resets
   logic pin_rst_n;
   logic eng_rst_req;
-  logic eng_rst_raw_n;
   logic eng_rst_n;
 
   slp_rst_sync u_pin_rst (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(pin_rst_n)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(1'b0),
+      .rst_no (pin_rst_n)
   );
 
-  assign eng_rst_raw_n = pin_rst_n && !eng_rst_req;
-
+  // the soft reset clears the engine synchronizer on the clock, so no gate sits on the
+  // asynchronous reset path
   slp_rst_sync u_eng_rst (
-      .clk_i (clk_i),
-      .rst_ni(eng_rst_raw_n),
-      .rst_no(eng_rst_n)
+      .clk_i  (clk_i),
+      .rst_ni (pin_rst_n),
+      .clear_i(eng_rst_req),
+      .rst_no (eng_rst_n)
   );
 
   // job sequencing

@@ -52,23 +52,22 @@ module tb_job_env
   logic rst_n = 1'b0;
   logic pin_rst_n;
   logic eng_rst_req;
-  logic eng_rst_raw_n;
   logic eng_rst_n;
 
   always #1 clk = ~clk;
 
   slp_rst_sync u_pin_rst (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .rst_no(pin_rst_n)
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .clear_i(1'b0),
+      .rst_no (pin_rst_n)
   );
 
-  assign eng_rst_raw_n = pin_rst_n && !eng_rst_req;
-
   slp_rst_sync u_eng_rst (
-      .clk_i (clk),
-      .rst_ni(eng_rst_raw_n),
-      .rst_no(eng_rst_n)
+      .clk_i  (clk),
+      .rst_ni (pin_rst_n),
+      .clear_i(eng_rst_req),
+      .rst_no (eng_rst_n)
   );
 
   // apb

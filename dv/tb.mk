@@ -33,6 +33,11 @@ TB_DEPS = $(TB_FILES) $(TB_C) $(wildcard dv/model/*.svh dv/tb/*.svh) $(wildcard 
 TB_DEFINE_dec :=
 TB_DEFINE_enc := +define+SLP_ENC
 
+# the concurrent forms of the formal properties, bound into every top-level run
+TB_BINDS_enc := formal/fifo/slp_fifo_props_bind.sv formal/nbr/slp_nbr_props_bind.sv \
+	formal/ctx/slp_ctx_props_bind.sv formal/axi/slp_axi_props_bind.sv
+TB_BINDS_dec := $(TB_BINDS_enc) formal/port_dec/slp_port_dec_props_bind.sv
+
 TB_TESTS_BOTH := smoke regs regs_header random thesis avc_ctx hevc_sizes sign_hiding \
 	last_final escape same_ctx all_coded ring wavefront avc_widths terminate_pcm stalls \
 	long_outstanding err_axi_read err_axi_write err_watchdog err_bus_timeout err_desc \
@@ -87,7 +92,7 @@ define tb_sim_rules
 $(TB_BUILD)/sim-$(1)/%.res: $$(TB_DEPS)
 	$$(call tb_result,$$(SIM_RUN) $$(call SIM_RANDOM_INIT,$$(TB_SEED),$$(TOP_$(1))) \
 	  $$(TB_DEFINE_$(1)) -f $$(RTL_F_$(1)) -f rtl/sim_models.f $$(TB_INCS) $$(TB_FILES) \
-	  $$(TB_C) --top tb_top +TEST=$$* +SEED=$$(TB_SEED) $$(TB_ARGS_$$*),simulator $(1))
+	  $$(TB_BINDS_$(1)) $$(TB_C) --top tb_top +TEST=$$* +SEED=$$(TB_SEED) $$(TB_ARGS_$$*),simulator $(1))
 endef
 
 # Verilator builds each variant once; runs start from random register values
@@ -98,7 +103,7 @@ $(TB_BUILD)/vl-$(1)/vtb: $$(TB_DEPS)
 	@mkdir -p $$(dir $$@)
 	$$(TB_VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style $$(TB_VL_OPTS) \
 	  --x-initial unique --x-assign unique $$(TB_DEFINE_$(1)) -f $$(RTL_F_$(1)) \
-	  -f rtl/sim_models.f $$(TB_INCS) $$(TB_FILES) $$(abspath $$(TB_C)) \
+	  -f rtl/sim_models.f $$(TB_INCS) $$(TB_FILES) $$(TB_BINDS_$(1)) $$(abspath $$(TB_C)) \
 	  --top-module tb_top -Mdir $$(dir $$@) -o vtb -j $$(JOBS) > $$(dir $$@)build.log 2>&1 \
 	  || { tail -30 $$(dir $$@)build.log; rm -f $$@; }
 	@touch $$(dir $$@)build.log

@@ -309,6 +309,9 @@ module tb_top;
     bit found;
     longint unsigned limit;
 
+    // a simulator that models an asynchronous reset only on its edge leaves a flop that
+    // starts at 0 unreset until the first clock, so checks wait for that clock
+    $assertoff(0, tb_top.u_dut);
     rst_ni = 1'b1;
     mem_rst_ni = 1'b1;
     syn_rst_ni = 1'b1;
@@ -327,7 +330,9 @@ module tb_top;
     u_syn.seed(test_seed);
     u_env.setup(test_seed);
 
-    repeat (5) @(posedge clk_i);
+    repeat (2) @(posedge clk_i);
+    $asserton(0, tb_top.u_dut);
+    repeat (3) @(posedge clk_i);
     rst_ni <= 1'b1;
     mem_rst_ni <= 1'b1;
     syn_rst_ni <= 1'b1;

@@ -78,14 +78,55 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 | --- | --- | --- | --- |
 | decoder throughput, H.265 16x16 and 32x32 jobs, QP 22, 100-cycle memory latency | 1.4 bins per cycle | 1.62 | `make top` (test `perf_dec`) |
 | encoder throughput, same workload | 1.8 bins per cycle | 2.30 | `make top` (test `perf_enc`) |
-| corrupted slices flagged, one random byte each | 95 % of 1,000 | see below | `make corrupt` |
-| worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | see below | `make corrupt` |
+| corrupted slices flagged, one random byte each | 95 % of 1,000 | 99.2 % (992) | `make corrupt` |
+| worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.284 | `make corrupt` |
+| job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
 
-CORRUPTION_RESULTS
+In the campaign the unflagged slices wrote only in-range coefficients, and
+the error codes equal the reference model's for every slice. The flagged
+slices ended with `ErrTermValue` (872), `ErrSliceUnderrun` (95) and
+`ErrTrailing` (25). The regular test list runs the first 100 slices.
 
 Synthesis, layout and sign-off figures are in `doc/implementation.rst`,
 each with the target that measured it.
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a missed target, a failing or missing check, or a weakness
+found by review, with its reason.
+
+- Timing: `make synth` leaves -260 ps of worst setup slack at the slow corner
+  with ideal clocks in both builds (the layout estimate shows +9 ps for the
+  decoder and +56 ps for the encoder). The worst decoder path runs from the
+  engine's result register through the syntax port and the H.265 walk into
+  the next request's context read; registering the walk's request would cost
+  a cycle on every dependent group, so it has not been restructured yet.
+- Layout: `make pnr` results are given in `doc/implementation.rst` for what
+  was run; the full builds exceed 200,000 cells and are taken unit by unit,
+  and the blocks not yet taken through layout are listed there.
+- Area: the AXI read and write buffers are about 33,000 flops because the
+  project has no two-port RAM wrapper yet (the ASAP7 register-file macros
+  would hold them).
+- Coverage: see `doc/coverage.rst` for the measured line and branch figures
+  against the 90 % target; the target is not yet part of `make ci`.
+- Streams that combine wavefronts with dependent slice segments ending inside
+  a row need two context snapshots and are not served (one snapshot bank).
+- The job sequencer treats a not-run job between a snapshot job and its
+  predecessor as invalidating the snapshot, while the specification and the
+  reference model keep it valid; no test exercises this case.
+- `ErrLastPos` cannot be reached from a bitstream, because the last-position
+  binarization bounds the position; the check stays as a guard and has no
+  test.
+- The stall-cause counters of the throughput tests read zero throughout; it
+  has not been checked that they count.
+- H.264 walks reach about 0.5 (decoder) and 0.9 (encoder) bins per cycle in
+  their unit tests; no H.264 throughput is specified.
+- After a bus time-out the lost transaction may still arrive later; the host
+  must pin-reset the engine and the interconnect before trusting later jobs.
+- 16-bit terminate and block counts of the completion record saturate on
+  very large H.264 slices.
+- `rtl/hevc/slp_hevc_dec_req.sv` has about 800 lines, above the 600-line
+  split guide, and the two syntax port variants repeat about 300 lines of
+  reorder logic.
+- The extended-row type is declared locally in three arithmetic modules
+  instead of the shared package.

@@ -20,6 +20,7 @@ ci:
 	$(MAKE) lint elab
 	$(MAKE) -j$(JOBS) test
 	$(MAKE) -j$(JOBS) formal
+	$(MAKE) -j$(JOBS) coverage
 	$(MAKE) mutants
 
 # lint: Verilator -Wall and slang on each shipped build
@@ -58,6 +59,7 @@ unit-%:
 
 -include dv/tb.mk
 -include formal/formal.mk
+-include dv/coverage.mk
 
 # top-level tests in the simulator; Verilator runs them under make coverage
 top-ci: $(filter $(TB_BUILD)/sim-%,$(TB_RESULTS))

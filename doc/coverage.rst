@@ -1,0 +1,343 @@
+Coverage
+========
+
+Line and branch coverage of the RTL is measured with Verilator over the
+top-level testbench of each shipped variant and over every unit testbench. The
+simulator that runs the rest of the tests counts no line or branch coverage,
+so Verilator runs the same tests again for this purpose. The data of all runs
+is merged, points of the testbench are dropped, the exclusions below are
+applied, and the result must reach 90 % of the line points and 90 % of the
+branch points in every unit and in the whole RTL. The cover points of the test
+plan (see the verification reference) must all be reached as well.
+
+Running
+-------
+
+``make coverage`` builds, runs and reports in one step. ``dv/coverage.mk`` holds
+its rules and is included by the top-level Makefile after ``dv/tb.mk``, whose
+file lists and test lists it reuses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Action
+   * - top-level builds
+     - ``tb_top`` with ``-f rtl/slp_cabac_<variant>.f`` for each variant, as
+       in the top-level target, with ``--coverage-line --coverage-user``
+   * - unit builds
+     - every ``dv/unit/<unit>/files.f`` with top ``tb_<unit>``
+   * - top-level runs
+     - every test of ``TB_TESTS_dec`` and ``TB_TESTS_enc`` on ``TB_SEED``,
+       from random register values (``+verilator+rand+reset+2``)
+   * - unit runs
+     - each unit testbench once, from zero as in the unit target, because
+       some of them wait on flags that are not yet set at time zero
+   * - report
+     - ``dv/coverage/cov_report.py`` merges the data, applies the
+       exclusions, prints the figures and checks the targets
+   * - annotation
+     - ``verilator_coverage --annotate`` writes every RTL file with its
+       counts
+
+``dv/coverage/scope.vlt`` switches coverage off for ``dv/``, which keeps the
+testbench and the model out of the data and speeds up the runs. Covergroups of
+the testbench still record. The models are compiled with ``-O0``
+(``COV_CXX_OPT``), because the top-level testbench takes about 15 minutes to
+compile at the default level while all its runs together take a few minutes.
+
+.. list-table:: Outputs below ``$(BUILD)/coverage``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``top-<variant>/<test>.res``, ``.log``, ``.dat``
+     - result line, log and coverage data of one top-level run
+   * - ``unit-<unit>/tb_<unit>.res``, ``.log``, ``.dat``
+     - the same for one unit run
+   * - ``report.txt``
+     - figures, cover points, every uncovered point with its source line,
+       every excluded point with its count and reason, and the failures
+   * - ``rtl.dat``
+     - merged data of the RTL, one record per point
+   * - ``annotated/``
+     - every RTL file annotated with its counts per point
+
+The target fails on any of these:
+
+- a build that fails, or a run without its own ``PASS`` line, a zero exit or
+  coverage data (a crash or a time-out counts as a failure)
+- a line in a coverage file or a ``cover:`` line of a log that does not parse
+- an exclusion without a reason, whose line is not found, is found more than
+  once, or excludes no point
+- a module file in ``rtl/`` that no coverage build reads
+- a unit or the total below 90 % in lines or in branches
+- a cover point of the test plan, a cover property of the RTL or a covergroup
+  bin of the testbench that is not reached
+- top-level runs started from zero (``COV_RAND_RESET=0``), a setting that only
+  serves to measure a build that fails from a random start
+
+Points
+------
+
+A Verilator line point is a block of statements (an ``always`` body, an arm
+of ``if`` or ``else``, a case item). A branch point is one arm of an ``if``
+or of a conditional operator. Each point is identified by file, line, column,
+type and name. The counts of one point are added over every run and every
+instance, so a point counts as covered if any test in any build reaches it.
+A unit is a folder of ``rtl/`` (``rtl/job/`` is ``job``, and so on).
+
+Packages with only types and constants, modules made only of continuous
+assignments and generate branches that no build elaborates have no points.
+The report lists the files that were built but recorded no point.
+
+Note that Verilator 5.052 never counts an arm whose only statement is a
+``return``. A four-line module shows it: a pointer that wraps six times in 20
+calls reads 0 on the wrap arm and 14 on the other. Such arms in functions are
+excluded below. Writing the result to a variable instead of returning from the
+arm would make them countable.
+
+Exclusions
+----------
+
+Exclusions are kept in ``dv/coverage/<unit>.excl``, one line per excluded
+source line:
+
+.. code-block:: text
+
+   # reason, one or more comment lines directly above the entries it covers
+   <file>[#n] <kind> <source line>
+
+The source line is compared after collapsing white space, and ``#n`` picks its
+n-th occurrence where it occurs more than once. A kind of ``line``,
+``branch``, ``if``, ``else`` or ``cover`` excludes the points of that kind on
+the line. ``region`` excludes every point from the line to the next
+```endif``, and ``file`` excludes a whole file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Excluded
+     - Reason
+   * - ``rtl/common/model/fakeram7_256x32.sv``, whole file
+     - simulation model of the PDK's RAM macro, which the netlist uses
+       instead
+   * - ``default`` arms of the state cases in ``slp_job_fetch``
+       (``nx_state_q``, ``tbl_state_q``), ``slp_job_seq`` (``cw_state_q``),
+       ``slp_job_srst``, ``slp_hevc_enc`` (``st_q``) and
+       ``slp_hevc_enc_emit`` (``bld_q``)
+     - each case lists every member of its enum, and the register is reset
+       asynchronously and only assigned members
+   * - ``slp_axi``, the ```ifndef SYNTHESIS`` block
+     - W burst bookkeeping for the simulator's own checks, not synthesized
+   * - ``slp_hevc_dec_res``, the ``ErrLastPos`` check
+     - the last position prefix is truncated unary with cMax
+       (log2 size << 1) - 1 and its suffix has a fixed length, so no
+       bitstream codes a position outside the block
+   * - return arms: ``slp_fifo`` pointer wrap, ``slp_hevc_pkg``
+       (``raster4``, ``next_mode``, ``rem_base``, ``rem_step``,
+       ``last_prefix``), ``slp_hevc_dec_res`` (``last_coord``),
+       ``slp_job_seq`` (``slot_event``)
+     - never counted by Verilator 5.052, see above
+
+Measured results
+----------------
+
+``make coverage`` was run on commit 66a5566 with ``TB_SEED=1``, two parallel
+make jobs and two compile jobs per build. It took 12 minutes on a shared
+eight-core machine. Every build and all 93 runs passed (44 top-level tests of
+the decoder, 40 of the encoder and nine unit testbenches). The target failed
+on three cover points of the test plan. The line and branch figures meet the
+target.
+
+.. list-table:: Line and branch coverage of the RTL, after exclusions
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Unit
+     - Line points
+     - Lines
+     - Branch points
+     - Branches
+   * - arith
+     - 208/208
+     - 100.0 %
+     - 423/430
+     - 98.4 %
+   * - avc
+     - 120/120
+     - 100.0 %
+     - 242/248
+     - 97.6 %
+   * - bits
+     - 61/61
+     - 100.0 %
+     - 91/92
+     - 98.9 %
+   * - common
+     - 10/10
+     - 100.0 %
+     - 7/7
+     - 100.0 %
+   * - ctx
+     - 16/16
+     - 100.0 %
+     - 22/22
+     - 100.0 %
+   * - err
+     - 13/13
+     - 100.0 %
+     - 18/18
+     - 100.0 %
+   * - hevc
+     - 292/294
+     - 99.3 %
+     - 453/455
+     - 99.6 %
+   * - job
+     - 207/207
+     - 100.0 %
+     - 355/360
+     - 98.6 %
+   * - nbr
+     - 10/10
+     - 100.0 %
+     - 20/20
+     - 100.0 %
+   * - top
+     - 1/1
+     - 100.0 %
+     - 4/4
+     - 100.0 %
+   * - total
+     - 938/940
+     - 99.8 %
+     - 1635/1656
+     - 98.7 %
+
+The top-level runs alone reach 98.6 % of the line points and 97.2 % of the
+branch points. The RTL holds no cover property and the testbench no
+covergroup yet.
+
+.. list-table:: Cover points of the test plan
+   :header-rows: 1
+   :widths: 40 35 25
+
+   * - Cover point
+     - Reached
+     - Result
+   * - eight reads and eight writes outstanding
+     - 7 reads (``terminate_pcm``) and 8 writes (``stalls``) in the
+       decoder, 6 reads and 2 writes in the encoder
+     - missed
+   * - R beats of different IDs interleaved
+     - 4,482 beats
+     - hit
+   * - read and write error responses
+     - 23 read, 10 write
+     - hit
+   * - responses ``RspOk``, ``RspAborted``, ``RspEnded``
+     - 50,135, 2,917 and 775
+     - hit
+   * - two context writes in a cycle, and two on one context
+     - 289,588 cycles with two writes, none on one context
+     - missed
+   * - every completion code except ``ErrLastPos``
+     - all
+     - hit
+
+Note that ``perf_dec``, ``perf_enc`` and ``all_coded``, which the test plan
+names for the first cover point, reach at most 5 and 6 reads.
+
+Uncovered points
+----------------
+
+These are the points left after exclusions, with the test that could reach
+each. Line numbers are those of commit 66a5566.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Point
+     - What it is
+     - Test that could reach it
+   * - ``slp_job_seq.sv:244``, then arm
+     - the prepared job starts with an error from its fetch
+       (``nx_err_i``)
+     - ``err_desc`` or ``err_prefetch_slice`` with the bad job queued
+       behind a running job
+   * - ``slp_job_fetch.sv:156``, then arm
+     - a write error response charged to the job being fetched
+     - ``err_late_write`` with the late error landing while the next job is
+       still in fetch
+   * - ``slp_job_fetch.sv:211`` and ``:324``, else arms
+     - descriptor and table read commands held by the AXI master
+     - ``ring`` or ``all_coded`` with eight reads outstanding when the next
+       descriptor or a table load is due
+   * - ``slp_port_dec.sv:345``, ``:372``, ``slp_port_enc.sv:341``, ``:375``,
+       else arms
+     - a request that waits because the response reorder buffer is full
+     - ``stalls`` with ``syn_rsp_ready_i`` held low for longer runs
+   * - ``slp_port_dec.sv:305``, then arm
+     - a begin answered ``RspAborted`` because a drain is in progress
+     - ``reset_soft_parser`` with a begin waiting when the soft reset starts
+   * - ``slp_hevc_dec_res.sv:310``, line
+     - the empty ``default`` of the descriptor case, taken by
+       ``DescGt1`` and ``DescGt2``
+     - none so far: either those descriptors never reach this case and the
+       arm can be excluded, or a test is missing (unit owner to check)
+   * - ``slp_hevc_dec_req.sv:404``, then arm
+     - ``PhRemExact`` taking its group from the first stage (``use_s1``)
+     - ``same_ctx`` or ``escape`` with remaining levels in back-to-back
+       sub-blocks
+   * - ``slp_hevc_enc.sv:158``, line, and ``slp_avc_enc.sv:193``, then arm
+     - a record stream that ends inside a block (``ErrRecordUnderrun``) in
+       each encoder walk
+     - ``enc_record_errors`` with a stream cut after a header of each
+       standard
+   * - ``slp_hevc_enc_emit.sv:529``, else arm
+     - the bypass phase with no bins buffered or none left in the segment
+     - ``enc_random`` or ``hevc_sizes`` with the emitter ahead of the
+       preparation stage
+   * - ``slp_arith_code_enc.sv:202``, then arm
+     - flush whose renormalized low has its top bit set
+     - ``long_outstanding`` with a slice that ends on a carry
+   * - ``slp_arith_rows.sv:80``, else arm
+     - a table beat taken after the beats the engine keeps
+       (``TableUsedBeats``)
+     - a table image longer than the used part, in ``err_tables`` or the
+       arithmetic unit test
+   * - ``slp_avc_cbf.sv:189``, then arm
+     - the first macroblock of a job with its above neighbour available
+     - ``avc_widths`` with a slice that starts below the first row
+   * - ``slp_avc_cbf.sv:206`` and ``:213``
+     - a neighbour read dropped or aborted in flight
+     - ``err_parser_abort`` or ``err_host_abort`` during an H.264 job
+   * - ``slp_avc_cbf.sv:210``, else arm
+     - ``MbWait`` without a response in the same cycle
+     - possibly unreachable, because the line buffer always answers one
+       cycle after it takes a read (unit owner to check)
+   * - ``slp_avc_dec.sv:381``, then arm
+     - a ``coeff_abs_level_minus1`` prefix that reaches its maximum and
+       goes on to the unary suffix
+     - ``escape`` in the decoder (H.264 blocks)
+   * - ``slp_bits_enc.sv:119``, else arm
+     - a third zero byte with the zero count already at two
+     - possibly unreachable, because a 03 is inserted before it (unit owner
+       to check)
+   * - ``slp_job_seq.sv:250``, else arm
+     - saturation of the 32-bit running-cycle count
+     - needs 2^32 cycles of one job, out of reach in simulation
+
+Not run
+-------
+
+The simulator's runs of the same tests count no coverage and are not part of
+this target. The decoder's corruption campaign runs 100 of its 1,000 slices,
+as in the regular list. Every run uses seed 1 only. No cover property exists in
+the RTL, so ``--coverage-user`` records nothing from the design yet. Toggle and
+expression coverage are not measured.

@@ -1,0 +1,3 @@
+`verilator_config
+// count the design only; covergroups of the testbench still record
+coverage_off -file "dv/*"

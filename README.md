@@ -81,6 +81,8 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 | corrupted slices flagged, one random byte each | 95 % of 1,000 | 99.2 % (992) | `make corrupt` |
 | worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.284 | `make corrupt` |
 | job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
+| RTL lines and branches covered | 90 % | 99.8 % and 98.7 % | `make coverage` |
+| mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 1 proved, 0 waived | `make mutants` |
 
 In the campaign the unflagged slices wrote only in-range coefficients, and
 the error codes equal the reference model's for every slice. The flagged
@@ -107,8 +109,12 @@ found by review, with its reason.
 - Area: the AXI read and write buffers are about 33,000 flops because the
   project has no two-port RAM wrapper yet (the ASAP7 register-file macros
   would hold them).
-- Coverage: see `doc/coverage.rst` for the measured line and branch figures
-  against the 90 % target; the target is not yet part of `make ci`.
+- Coverage: `make coverage` measures 99.8 % of lines and 98.7 % of branches
+  after the listed exclusions (target 90 %), but three cover points of the
+  test plan are not reached: eight reads and eight writes outstanding (the
+  decoder reaches 7 and 8, the encoder 6 and 2), and two context writes on
+  one context in a cycle. They are listed in `dv/coverage/known_misses.txt`,
+  so the target reports them without failing.
 - Streams that combine wavefronts with dependent slice segments ending inside
   a row need two context snapshots and are not served (one snapshot bank).
 - The job sequencer treats a not-run job between a snapshot job and its

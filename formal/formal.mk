@@ -25,7 +25,7 @@ $(FORMAL_BUILD)/%.res: formal-force
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
 	  ( cd formal/$(*D) && TMPDIR=/tmp timeout $(FORMAL_TIME_LIMIT) \
-	    sby -f $(notdir $(*D)).sby $(*F) --prefix $(@D)/run ) > $(@:.res=.log) 2>&1; \
+	    sby -f $(notdir $(*D)).sby $(*F) -d $(@D)/run_$(*F) ) > $(@:.res=.log) 2>&1; \
 	  status=$$?; secs=$$(( $$(date +%s) - start )); \
 	  done_line=$$(grep -o 'DONE (.*' $(@:.res=.log) | tail -1); \
 	  if [ $$status -eq 0 ] && [ "$$done_line" = "DONE (PASS, rc=0)" ]; then \

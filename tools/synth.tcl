@@ -1,7 +1,8 @@
-# synthesis of one shipped build at the slow corner
-# argv: top file_list sdc out_dir
-lassign $argv top file_list sdc out_dir
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+# synthesis of one shipped build or one unit at the slow corner
+# argv: top file_list sdc out_dir ?keep_modules? ?checks?
+lassign $argv top file_list sdc out_dir keep_modules checks
+set platform_dir $::env(FLOW_HOME)/platforms/asap7
+set lib_dir $platform_dir/lib/NLDM
 set vt RVT
 foreach pattern [list \
     asap7sc7p5t_AO_${vt}_SS_nldm_211120.lib.gz \
@@ -11,6 +12,28 @@ foreach pattern [list \
     asap7sc7p5t_SIMPLE_${vt}_SS_nldm_211120.lib.gz \
     fakeram7_256x32.lib] {
   read_liberty $lib_dir/$pattern
+}
+read_lef [list \
+    $platform_dir/lef/asap7_tech_1x_201209.lef \
+    $platform_dir/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+    $platform_dir/lef/fakeram7_256x32.lef]
+flow_source $platform_dir/setRC.tcl
+
+# cells that the layout platform bars
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set_thread_count $::env(SYNTH_THREADS)
+}
+
+# registers hold the value of the source, never its complement, so that the
+# gate-level simulation shows the stored values of the RTL
+set_design_rules -same_polarity
+set_reset_inputs rst_ni
+
+# small combinational units stay modules so that the timing report can name them
+if {$keep_modules ne ""} {
+  set_keep_hierarchy -in_place {*}$keep_modules
 }
 
 set sources {}
@@ -31,11 +54,95 @@ set include_args {}
 foreach dir $incdirs { lappend include_args -include $dir }
 read_rtl -top $top {*}$include_args $sources
 read_sdc $sdc
-synthesize -effort 2
 file mkdir $out_dir
+synthesize -effort 2 -stages $out_dir/stages
+
+report_results > $out_dir/results.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_checks -path_count 20 -group_path_count 20 > $out_dir/timing.rpt
+report_checks -path_count 200 -format end > $out_dir/endpoints.rpt
 report_wns > $out_dir/wns.rpt
 report_tns > $out_dir/tns.rpt
 report_cell_usage > $out_dir/cells.rpt
+report_design_area > $out_dir/area.rpt
+report_check_types > $out_dir/limits.rpt
 report_memories > $out_dir/memories.rpt
+
+set paths [dict create]
+set macros [dict create]
+if {$checks ne ""} {
+  source $checks
+}
+
+# macros found against those expected
+set found {}
+foreach cell [get_cells -quiet -filter {ref_name =~ fakeram*} *] {
+  lappend found [list [get_full_name $cell] [get_property $cell ref_name]]
+}
+set expected {}
+if {[dict exists $macros $top]} {
+  set expected [dict get $macros $top]
+}
+set macro_errors 0
+set fh [open $out_dir/macros.rpt w]
+foreach macro $found {
+  puts $fh "macro [join $macro { }]"
+}
+if {[llength $found] != [llength $expected]} {
+  puts $fh "error: [llength $found] macros, [llength $expected] expected"
+  incr macro_errors
+}
+foreach want $expected {
+  lassign $want pattern ref
+  set hits 0
+  foreach macro $found {
+    if {[string match $pattern [lindex $macro 0]] && [lindex $macro 1] eq $ref} { incr hits }
+  }
+  if {$hits != 1} {
+    puts $fh "error: $hits macros match $pattern ($ref), 1 expected"
+    incr macro_errors
+  }
+}
+puts $fh "macro check: [expr {$macro_errors ? {fail} : {pass}}]"
+close $fh
+
+# named paths
+set fh [open $out_dir/named_paths.rpt w]
+close $fh
+if {[dict exists $paths $top]} {
+  foreach {name spec} [dict get $paths $top] {
+    set args {}
+    foreach {option patterns} $spec {
+      lappend args $option [get_cells $patterns]
+    }
+    set fh [open $out_dir/named_paths.rpt a]
+    puts $fh "path group $name"
+    close $fh
+    report_checks -path_count 3 {*}$args >> $out_dir/named_paths.rpt
+  }
+}
+
+# worst path into each instance below the top
+set units [dict create]
+foreach cell [get_cells *] {
+  if {[regexp {^(u_[^./]+)[./]} [get_full_name $cell] -> unit]} {
+    dict set units $unit 1
+  }
+}
+set fh [open $out_dir/unit_paths.rpt w]
+close $fh
+foreach unit [lsort [dict keys $units]] {
+  set fh [open $out_dir/unit_paths.rpt a]
+  puts $fh "unit $unit"
+  close $fh
+  report_checks -path_count 1 -to [get_cells -quiet [list $unit.* $unit/*]] >> $out_dir/unit_paths.rpt
+}
+
 write_netlist $out_dir/$top.v
+file mkdir $out_dir/ref
+write_reference $out_dir/ref/$top.ref.v -findings $out_dir/ref/findings.txt
+
+if {$macro_errors} {
+  puts stderr "macro placement differs from $checks, see $out_dir/macros.rpt"
+  exit 1
+}

@@ -60,6 +60,7 @@ unit-%:
 -include dv/tb.mk
 -include formal/formal.mk
 -include dv/coverage.mk
+-include syn/flow.mk
 
 # top-level tests in the simulator; Verilator runs them under make coverage
 top-ci: $(filter $(TB_BUILD)/sim-%,$(TB_RESULTS))
@@ -74,14 +75,6 @@ mutants:
 # equivalence proofs of mutants that no test can kill (about ten minutes each)
 mutants-equiv:
 	for proof in dv/mutants/equiv/*/prove.sh; do $$proof $(BUILD)/equiv/$$(basename $$(dirname $$proof)) || exit 1; done
-
-# synth: both builds at 333 MHz at the ASAP7 slow corner
-synth: $(addprefix synth-,$(VARIANTS))
-
-synth-%:
-	@mkdir -p $(BUILD)/synth/$*
-	$(SYNTH_CMD) $(TOP_$*) $(RTL_F_$*) syn/slp_cabac.sdc $(BUILD)/synth/$* > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -30 $(BUILD)/synth/$*/synth.log; exit 1; }
-	@cat $(BUILD)/synth/$*/wns.rpt
 
 clean:
 	rm -rf $(BUILD)

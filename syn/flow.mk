@@ -1,0 +1,105 @@
+-include tools/flow.mk
+
+SYN_SDC := syn/slp_cabac.sdc
+SYN_CHECKS := syn/checks.tcl
+
+# arithmetic submodules kept in place, so the timing report can name their paths
+SYN_KEEP_dec := slp_arith_bypass_dec slp_arith_pair_dec slp_arith_ctx_dec
+SYN_KEEP_slp_arith_dec := $(SYN_KEEP_dec)
+
+# a build past 40,000 cells is laid out unit by unit; shared units once
+PNR_UNITS_common := slp_job slp_err slp_ctx slp_nbr
+PNR_UNITS_dec := slp_bits_dec slp_arith_dec slp_port_dec slp_avc_dec slp_hevc_dec
+PNR_UNITS_enc := slp_bits_enc slp_arith_enc slp_port_enc slp_avc_enc slp_hevc_enc
+PNR_UNITS := $(PNR_UNITS_common) $(PNR_UNITS_dec) $(PNR_UNITS_enc)
+
+unit_list = $(if $(filter %_enc,$(1)),$(RTL_F_enc),$(RTL_F_dec))
+
+.PHONY: synth synth-unit pnr gate-sim
+
+# synthesis of one build, or of one unit with UNIT=name
+synth: $(addprefix synth-,$(VARIANTS))
+
+synth-%:
+	@mkdir -p $(BUILD)/synth/$*
+	SYNTH_THREADS=$(JOBS) $(SYNTH_CMD) $(TOP_$*) $(RTL_F_$*) $(SYN_SDC) $(BUILD)/synth/$* \
+	  "$(SYN_KEEP_$*)" $(SYN_CHECKS) > $(BUILD)/synth/$*/synth.log 2>&1 \
+	  || { tail -30 $(BUILD)/synth/$*/synth.log; echo "FAIL synth $*"; exit 1; }
+	@$(call SYNTH_SUMMARY,$(BUILD)/synth/$*)
+	@cat $(BUILD)/synth/$*/macros.rpt
+	@$(call SYNTH_PATHS,$(BUILD)/synth/$*)
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=module"; exit 1; }
+	@mkdir -p $(BUILD)/synth/unit/$(UNIT)
+	SYNTH_THREADS=$(JOBS) $(SYNTH_CMD) $(UNIT) $(call unit_list,$(UNIT)) $(SYN_SDC) \
+	  $(BUILD)/synth/unit/$(UNIT) "$(SYN_KEEP_$(UNIT))" $(SYN_CHECKS) \
+	  > $(BUILD)/synth/unit/$(UNIT)/synth.log 2>&1 \
+	  || { tail -30 $(BUILD)/synth/unit/$(UNIT)/synth.log; echo "FAIL synth $(UNIT)"; exit 1; }
+	@$(call SYNTH_SUMMARY,$(BUILD)/synth/unit/$(UNIT))
+
+# layout of each unit, timing at both corners, then equivalence of the routed netlist;
+# then each whole build laid out and timed
+pnr: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-build-,$(VARIANTS))
+	@for unit in $(PNR_UNITS); do cat $(BUILD)/pnr/$$unit/summary.txt; done
+	@for variant in $(VARIANTS); do cat $(BUILD)/pnr/build_$$variant/summary.txt; done
+
+pnr-%:
+	rm -rf $(BUILD)/pnr/$*
+	@mkdir -p $(BUILD)/pnr/$*/synth
+	SYNTH_THREADS=$(JOBS) $(SYNTH_CMD) $* $(call unit_list,$*) $(SYN_SDC) $(BUILD)/pnr/$*/synth \
+	  "$(SYN_KEEP_$*)" $(SYN_CHECKS) > $(BUILD)/pnr/$*/synth/synth.log 2>&1 \
+	  || { tail -30 $(BUILD)/pnr/$*/synth/synth.log; echo "FAIL pnr $*: synthesis"; exit 1; }
+	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(abspath $(BUILD)/pnr/$*/flow) \
+	  DESIGN_NAME=$* PNR_NETLIST=$(abspath $(BUILD)/pnr/$*/synth/$*.v) finish \
+	  > $(BUILD)/pnr/$*/layout.log 2>&1 \
+	  || { tail -30 $(BUILD)/pnr/$*/layout.log; echo "FAIL pnr $*: layout"; exit 1; }
+	$(call PNR_SCRIPT,$(CURDIR)/pnr/signoff.tcl) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+	  WORK_HOME=$(abspath $(BUILD)/pnr/$*/flow) DESIGN_NAME=$* \
+	  PNR_NETLIST=$(abspath $(BUILD)/pnr/$*/synth/$*.v) SIGNOFF_DIR=$(abspath $(BUILD)/pnr/$*/signoff) \
+	  > $(BUILD)/pnr/$*/signoff.log 2>&1; \
+	  status=$$?; cat $(BUILD)/pnr/$*/signoff/signoff.rpt; test $$status -eq 0 \
+	  || { echo "FAIL pnr $*: sign-off"; exit 1; }
+	$(call EQUIV_RUN,$(abspath $(BUILD)/pnr/$*/equiv),$*,$(abspath $(BUILD)/pnr/$*/synth/ref/$*.ref.v),$(abspath $(BUILD)/pnr/$*/flow/results/asap7/$*/base/6_final.v),$(abspath $(BUILD)/pnr/$*/synth/stages)) \
+	  || { tail -5 $(BUILD)/pnr/$*/equiv/run.log; echo "FAIL pnr $*: equivalence"; exit 1; }
+	@{ echo "pnr $*: pass"; $(call SYNTH_SUMMARY,$(BUILD)/pnr/$*/synth); \
+	   cat $(BUILD)/pnr/$*/signoff/signoff.rpt; $(call EQUIV_SUMMARY,$(BUILD)/pnr/$*/equiv); } \
+	  > $(BUILD)/pnr/$*/summary.txt
+
+# a whole build laid out and timed at both corners, for the paths between units;
+# its equivalence is proved unit by unit
+pnr-build-%:
+	rm -rf $(BUILD)/pnr/build_$*
+	@mkdir -p $(BUILD)/pnr/build_$*/synth
+	SYNTH_THREADS=$(JOBS) $(SYNTH_CMD) $(TOP_$*) $(RTL_F_$*) $(SYN_SDC) $(BUILD)/pnr/build_$*/synth \
+	  "$(SYN_KEEP_$*)" $(SYN_CHECKS) > $(BUILD)/pnr/build_$*/synth/synth.log 2>&1 \
+	  || { tail -30 $(BUILD)/pnr/build_$*/synth/synth.log; echo "FAIL pnr-build $*: synthesis"; exit 1; }
+	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(abspath $(BUILD)/pnr/build_$*/flow) \
+	  DESIGN_NAME=$(TOP_$*) PNR_NETLIST=$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v) finish \
+	  > $(BUILD)/pnr/build_$*/layout.log 2>&1 \
+	  || { tail -30 $(BUILD)/pnr/build_$*/layout.log; echo "FAIL pnr-build $*: layout"; exit 1; }
+	$(call PNR_SCRIPT,$(CURDIR)/pnr/signoff.tcl) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+	  WORK_HOME=$(abspath $(BUILD)/pnr/build_$*/flow) DESIGN_NAME=$(TOP_$*) \
+	  PNR_NETLIST=$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v) \
+	  SIGNOFF_DIR=$(abspath $(BUILD)/pnr/build_$*/signoff) > $(BUILD)/pnr/build_$*/signoff.log 2>&1; \
+	  status=$$?; cat $(BUILD)/pnr/build_$*/signoff/signoff.rpt; test $$status -eq 0 \
+	  || { echo "FAIL pnr-build $*: sign-off"; exit 1; }
+	@{ echo "pnr-build $*: pass"; $(call SYNTH_SUMMARY,$(BUILD)/pnr/build_$*/synth); \
+	   cat $(BUILD)/pnr/build_$*/signoff/signoff.rpt; } > $(BUILD)/pnr/build_$*/summary.txt
+
+# the synthesized netlist of each build runs one top-level test from unknown
+# register values; SLP_GATES leaves out the testbench probes into the RTL hierarchy
+GATE_TEST ?= smoke
+
+gate-sim: $(addprefix gate-sim-,$(VARIANTS))
+
+gate-sim-%: synth-%
+	@test -n "$(TB_FILES)" || { echo "FAIL gate-sim $*: no testbench list from dv/tb.mk"; exit 1; }
+	@mkdir -p $(BUILD)/gate_sim/$*
+	timeout $(TB_TIME_LIMIT) $(GATE_SIM_RUN) $(TB_DEFINE_$*) +define+SLP_GATES $(TB_INCS) \
+	  $(filter %_pkg.sv,$(shell cat $(RTL_F_$*))) $(BUILD)/synth/$*/$(TOP_$*).v \
+	  $(GATE_CELL_MODELS) -f rtl/sim_models.f $(TB_FILES) $(TB_C) --top tb_top \
+	  +TEST=$(GATE_TEST) +SEED=$(TB_SEED) > $(BUILD)/gate_sim/$*/run.log 2>&1 \
+	  && grep -qx "PASS $(GATE_TEST)" $(BUILD)/gate_sim/$*/run.log \
+	  || { tail -30 $(BUILD)/gate_sim/$*/run.log; echo "FAIL gate-sim $*"; exit 1; }
+	@echo "PASS gate-sim $* $(GATE_TEST)"

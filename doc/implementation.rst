@@ -411,7 +411,7 @@ netlist without fill and tap cells. The target of every slack is 0 ps or more.
      - +642.1 ps
      - +48.5 ps
      - +11.9 ps
-     - EQUIV_HEVC_ENC
+     - not finished
 
 The proofs of this table were run before the job named the reset, so they hold
 from any power-up state, which is the stronger claim.
@@ -509,9 +509,10 @@ Not run or not passed
   ``bin_req_o[82]`` through 31 cells, so ``make pnr`` fails. Its equivalence
   check did not run, because the unit stops at the failed timing. In the
   routed decoder the same logic meets the clock.
-* ``slp_hevc_enc``: EQUIV_HEVC_ENC_TEXT
-* The routed netlists of the whole builds are not proved equal to the RTL.
-  WHOLE_EQUIV_TEXT
+* ``slp_hevc_enc``: its equivalence check had not finished when these figures
+  were recorded, so it counts as not proved.
+* The routed netlists of the whole builds are not proved equal to the RTL:
+  their checks had not finished when these figures were recorded.
 * The ideal-clock slack of synthesis (``make synth``) is negative in both
   builds: -259.6 ps in the decoder (``u_arith.res_q[18]`` to
   ``u_arith.u_ctx/b_lps_q[36]``, 72 cells) and -252.2 ps in the encoder

@@ -103,9 +103,15 @@ found by review, with its reason.
   engine's result register through the syntax port and the H.265 walk into
   the next request's context read; registering the walk's request would cost
   a cycle on every dependent group, so it has not been restructured yet.
-- Layout: `make pnr` results are given in `doc/implementation.rst` for what
-  was run; the full builds exceed 200,000 cells and are taken unit by unit,
-  and the blocks not yet taken through layout are listed there.
+- Layout: `make pnr` takes the builds (over 200,000 cells each) unit by
+  unit. Every unit routes without router DRC violations, but `slp_hevc_dec`
+  misses setup at the slow corner by 10.9 ps (bin result to next bin
+  request), so `make pnr` fails; its equivalence check, the encoder H.265
+  walk's check and the checks of the whole routed builds are not complete
+  (`doc/implementation.rst`).
+- `make gate-sim` needs the testbench's probe binds guarded for netlists
+  (`SLP_GATES`); the guard is not committed, so the target does not build.
+  The smoke test passed on both netlists with the guard applied to a copy.
 - Area: the AXI read and write buffers are about 33,000 flops because the
   project has no two-port RAM wrapper yet (the ASAP7 register-file macros
   would hold them).

@@ -217,15 +217,15 @@ starts unknown. The build passes when the smoke test of ``dv/tb.mk`` passes.
 The testbench checks that ``pready_o``, ``axi_arvalid_o``, ``axi_awvalid_o``,
 ``axi_wvalid_o``, ``axi_rready_o``, ``axi_bready_o``, ``syn_req_ready_o``,
 ``syn_rsp_valid_o`` and ``irq_o`` are 0, not unknown, in reset and for two
-cycles after it. ``SLP_GATES`` is defined for the testbench, which leaves out
-the probes that reach into the RTL hierarchy.
+cycles after it. ``SLP_GATES`` is defined for the testbench, so that it can
+leave out the probes that reach into the RTL hierarchy.
 
 Results
 -------
 
-The figures below were measured on the RTL of commit 1ce3d14 with the
-constraints and scripts described here. The testbench had not been committed
-then.
+The synthesis and layout figures below were measured on the RTL of commit
+1ce3d14 with the constraints and scripts described here, and the gate-level
+simulation on commit 6d19d63.
 
 Synthesis of the builds (``make synth``):
 
@@ -411,7 +411,7 @@ netlist without fill and tap cells. The target of every slack is 0 ps or more.
      - +642.1 ps
      - +48.5 ps
      - +11.9 ps
-     - not finished
+     - no answer
 
 The proofs of this table were run before the job named the reset, so they hold
 from any power-up state, which is the stronger claim.
@@ -485,8 +485,8 @@ The same named paths in the routed decoder (``make pnr``), at WC:
 The context stage holds the worst path of the routed decoder.
 
 Gate-level simulation (``make gate-sim``) passed the smoke test on the
-netlists of both builds, from unknown register values, with the testbench of
-the working tree and its probes left out by ``SLP_GATES``.
+netlists of both builds from unknown register values, on commit 6d19d63 with
+the committed testbench.
 
 .. list-table::
    :header-rows: 1
@@ -509,10 +509,15 @@ Not run or not passed
   ``bin_req_o[82]`` through 31 cells, so ``make pnr`` fails. Its equivalence
   check did not run, because the unit stops at the failed timing. In the
   routed decoder the same logic meets the clock.
-* ``slp_hevc_enc``: its equivalence check had not finished when these figures
-  were recorded, so it counts as not proved.
-* The routed netlists of the whole builds are not proved equal to the RTL:
-  their checks had not finished when these figures were recorded.
+* The proof of ``slp_hevc_enc`` ended without an answer after its hour
+  (exit 2), with 105 compare points open, among them ``err_o[0]``,
+  ``err_o[1]``, ``err_o[3]``, ``err_o[5]`` and ``err_o[8]``, so ``make pnr``
+  fails on it. A second hour with the reset named left the same 105 points
+  open.
+* The routed netlists of the whole builds are not proved equal to the RTL. A
+  trial on the routed decoder of an earlier commit, without the reset named,
+  ended without an answer after an hour (exit 2), because no relation between
+  the registers was found.
 * The ideal-clock slack of synthesis (``make synth``) is negative in both
   builds: -259.6 ps in the decoder (``u_arith.res_q[18]`` to
   ``u_arith.u_ctx/b_lps_q[36]``, 72 cells) and -252.2 ps in the encoder
@@ -526,10 +531,11 @@ Not run or not passed
   ``slp_ctx``, ``slp_arith_dec``, ``slp_avc_dec`` and ``slp_port_dec`` and hold
   failed at BC by up to 17.2 ps. The hold uncertainty is 20 ps since, for the
   reason given under Constraints.
-* Gate-level simulation ran with the testbench of the working tree, which had
-  not been committed, and with the ``bind`` statements of
-  ``dv/tb/slp_tb_bind.sv`` put under ``ifndef SLP_GATES`` in a copy. ``make
-  gate-sim`` cannot build until the committed testbench carries that guard.
-  Only the smoke test ran on the netlists.
+* The committed testbench does not test ``SLP_GATES`` yet, so its probes stay
+  bound into the netlist, where the internal signals that they watch do not
+  exist. Only the smoke test ran on the netlists.
 * DRC and LVS of the GDS by KLayout were not run. The DRC figure is that of the
   router.
+* ``make pnr`` took 111 minutes for the units (three at a time, on eight cores
+  shared with other jobs), of which the hour of the ``slp_hevc_enc`` proof, and
+  22 and 32 minutes for the whole decoder and encoder.

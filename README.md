@@ -106,12 +106,13 @@ found by review, with its reason.
 - Layout: `make pnr` takes the builds (over 200,000 cells each) unit by
   unit. Every unit routes without router DRC violations, but `slp_hevc_dec`
   misses setup at the slow corner by 10.9 ps (bin result to next bin
-  request), so `make pnr` fails; its equivalence check, the encoder H.265
-  walk's check and the checks of the whole routed builds are not complete
+  request), so `make pnr` fails. Both whole builds route and meet setup and
+  hold at both corners. The encoder H.265 walk's equivalence proof ends
+  undecided, and the routed whole builds are not proved equal to the RTL
   (`doc/implementation.rst`).
-- `make gate-sim` needs the testbench's probe binds guarded for netlists
-  (`SLP_GATES`); the guard is not committed, so the target does not build.
-  The smoke test passed on both netlists with the guard applied to a copy.
+- `make gate-sim` passes the smoke test on both netlists, but the
+  testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
+  they stay bound to signals that a netlist lacks.
 - Area: the AXI read and write buffers are about 33,000 flops because the
   project has no two-port RAM wrapper yet (the ASAP7 register-file macros
   would hold them).

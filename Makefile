@@ -64,7 +64,7 @@ unit-%:
 
 # top-level tests in the simulator; Verilator runs them under make coverage
 top-ci: $(filter $(TB_BUILD)/sim-%,$(TB_RESULTS))
-	@dv/tests/ci_summary.sh $^
+	@dv/tests/summary.sh $^
 
 # mutants: the drawn one-line faults of every admitted unit, each on its own copy
 MUTANT_UNITS := axi job port arith bits ctx avc hevc nbr

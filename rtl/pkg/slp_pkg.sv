@@ -76,6 +76,7 @@ package slp_pkg;
   localparam logic [AxiIdW-1:0] IdRecordWr = 4'd8;
   localparam logic [AxiIdW-1:0] IdSliceWr = 4'd9;
   localparam logic [AxiIdW-1:0] IdCmplWr = 4'd10;
+  localparam logic [AxiIdW-1:0] IdSnapWr = 4'd11;
 
   localparam logic [1:0] AxiRespOkay = 2'b00;
   localparam logic [1:0] AxiRespExOkay = 2'b01;
@@ -195,6 +196,22 @@ package slp_pkg;
     slp_desc_ctrl_t ctrl;
   } slp_desc_t;
 
+  // saved context sets
+  localparam int unsigned SnapKinds = 2;
+  localparam int unsigned SnapBytes = NumCtx;
+  localparam int unsigned SnapBeats = SnapBytes / BeatBytes;
+  localparam int unsigned SavedAlignBits = 6;
+
+  typedef enum logic {
+    SnapWpp = 1'b0,
+    SnapDep = 1'b1
+  } slp_snap_e;
+
+  typedef struct packed {
+    logic [AxiDataW-1:0] data;
+    logic last;
+  } slp_snap_beat_t;
+
   // checked job configuration handed to the units at job start
   typedef struct packed {
     slp_std_e standard;
@@ -209,6 +226,9 @@ package slp_pkg;
     logic [LenW-1:0] slice_len;
     logic [AddrW-1:0] record_addr;
     logic [LenW-1:0] record_len;
+    logic [AddrW-1:0] init_addr;
+    logic [SnapKinds-1:0] save_en;
+    logic [SnapKinds-1:0][AddrW-1:0] save_addr;
   } slp_job_cfg_t;
 
   // completion record (32 bytes)
@@ -317,6 +337,7 @@ package slp_pkg;
     slp_unit_t unit;
     slp_resid_t resid;
     slp_err_e abort_code;
+    slp_snap_e snap;
   } slp_syn_req_t;
 
   typedef struct packed {

@@ -72,15 +72,24 @@ No multiplier is used. From the start the per-byte term is built as a
 shift-and-add product, one bit of ``slice_len`` per cycle, so it is complete
 at most 32 cycles after the start (earlier when the high bits of the length
 are 0). The per-block term grows by ``WDOG_PER_BLOCK`` in the cycle after
-each increment of ``blocks_i``. The three terms are summed into a registered
-65-bit budget, and the comparison is made only once the product is complete,
-so a budget below about 34 cycles fires late rather than early. The count
-saturates at 2^48 - 1 cycles. The register values are read live, so they
-must not change while a job runs.
+each increment of ``blocks_i``. Both terms are kept as a low and a high half,
+and the carry out of the low half reaches the high half one cycle later, so
+that no adder is wider than 33 bits. The three terms are summed into a
+registered 65-bit budget in three cycles: the low halves of the two terms,
+then the base and the high halves, then the carry between the halves. The
+budget therefore follows a change of its inputs three cycles later. The
+comparison is made only once the product is complete, so a budget below
+about 36 cycles fires late rather than early. The count saturates at 2^48 -
+1 cycles. The register values are read live, so they must not change while
+a job runs.
 
-The comparison is registered. A count that exceeds the budget in cycle *n*
-gives an ``ErrWatchdog`` event in *n* + 1 and ``err_valid_o`` in *n* + 2,
-with ``err_pos_o`` equal to ``byte_pos_i`` of *n* + 1.
+The count is delayed by two cycles before the comparison, so that it meets
+the budget of the same cycle and the rule above holds exactly. The
+comparison is registered. A count that exceeds the budget in cycle *n*
+gives an ``ErrWatchdog`` event in *n* + 3 and ``err_valid_o`` in *n* + 4,
+with ``err_pos_o`` equal to ``byte_pos_i`` of *n* + 3. The event is raised
+only while the job is active, before its ``job_end_i`` and before its first
+error.
 
 Checks
 ------

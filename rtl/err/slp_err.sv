@@ -26,6 +26,11 @@ module slp_err
   localparam int unsigned ByteBudgetW = 64;
   localparam int unsigned BlockBudgetW = 48;
   localparam int unsigned BudgetW = 65;
+  localparam int unsigned HalfW = 32;
+  localparam int unsigned ByteHighW = ByteBudgetW - HalfW;
+  localparam int unsigned BlockHighW = BlockBudgetW - HalfW;
+  localparam int unsigned SumHighW = BudgetW - HalfW;
+  localparam int unsigned BudgetLag = 2;
 
   logic err_valid_q;
   slp_err_e err_code_q;
@@ -33,12 +38,29 @@ module slp_err
 
   logic [ByteBudgetW-1:0] mcand_q;
   logic [LenW-1:0] mplier_q;
-  logic [ByteBudgetW-1:0] byte_budget_q;
-  logic [BlockBudgetW-1:0] block_budget_q;
+  logic [HalfW-1:0] byte_low_q;
+  logic byte_carry_q;
+  logic [ByteHighW-1:0] byte_high_q;
+  logic [HalfW-1:0] block_low_q;
+  logic block_carry_q;
+  logic [BlockHighW-1:0] block_high_q;
   logic [15:0] blocks_prev_q;
+  logic [HalfW:0] byte_low_add;
+  logic [HalfW:0] block_low_add;
+
+  logic [HalfW:0] sum_low_q;
+  logic [ByteHighW-1:0] sum_byte_high_q;
+  logic [BlockHighW-1:0] sum_block_high_q;
+  logic [1:0] sum_carries_q;
+  logic [31:0] sum_base_q;
+  logic [HalfW:0] total_low_q;
+  logic [SumHighW-1:0] total_high_q;
   logic [BudgetW-1:0] budget_q;
+  logic [BudgetLag:0] product_done_q;
+
   logic [ElapsedW-1:0] elapsed_q;
-  logic armed_q;
+  logic [BudgetLag-1:0][ElapsedW-1:0] elapsed_late_q;
+  logic [BudgetLag-1:0] counting_late_q;
   logic fire_q;
 
   logic host_abort;
@@ -85,57 +107,114 @@ module slp_err
 
   // watchdog budget
   // The per-byte term is a shift-and-add product built one bit per cycle after job start, so the
-  // watchdog is armed only once the last partial product has reached budget_q.
+  // watchdog is armed only once the last partial product has reached budget_q. Every add is at
+  // most 33 bits wide for timing: the accumulators pass the carry out of their low half on
+  // to the next cycle, and the budget sum takes three cycles. The count is delayed to match.
+  assign byte_low_add = (HalfW + 1)'(byte_low_q) +
+      ((mplier_q != '0 && mplier_q[0]) ? (HalfW + 1)'(mcand_q[HalfW-1:0]) : '0);
+  assign block_low_add = (HalfW + 1)'(block_low_q) +
+      ((blocks_i == blocks_prev_q + 16'd1) ? (HalfW + 1)'(wdog_per_block_i) : '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mcand_q <= '0;
       mplier_q <= '0;
-      byte_budget_q <= '0;
-      block_budget_q <= '0;
+      byte_low_q <= '0;
+      byte_carry_q <= 1'b0;
+      byte_high_q <= '0;
+      block_low_q <= '0;
+      block_carry_q <= 1'b0;
+      block_high_q <= '0;
       blocks_prev_q <= '0;
-      budget_q <= '0;
-      armed_q <= 1'b0;
     end else if (job_start_i) begin
       mcand_q <= ByteBudgetW'(wdog_per_byte_i);
       mplier_q <= slice_len_i;
-      byte_budget_q <= '0;
-      block_budget_q <= '0;
+      byte_low_q <= '0;
+      byte_carry_q <= 1'b0;
+      byte_high_q <= '0;
+      block_low_q <= '0;
+      block_carry_q <= 1'b0;
+      block_high_q <= '0;
       blocks_prev_q <= '0;
-      budget_q <= '0;
-      armed_q <= 1'b0;
     end else begin
       if (mplier_q != '0) begin
-        if (mplier_q[0]) begin
-          byte_budget_q <= byte_budget_q + mcand_q;
-        end
         mcand_q  <= mcand_q << 1;
         mplier_q <= mplier_q >> 1;
       end
-      if (blocks_i == blocks_prev_q + 16'd1) begin
-        block_budget_q <= block_budget_q + BlockBudgetW'(wdog_per_block_i);
-      end
+      byte_low_q <= byte_low_add[HalfW-1:0];
+      byte_carry_q <= byte_low_add[HalfW];
+      byte_high_q <= byte_high_q + ByteHighW'(byte_carry_q) +
+          ((mplier_q != '0 && mplier_q[0]) ? mcand_q[ByteBudgetW-1:HalfW] : '0);
+      block_low_q <= block_low_add[HalfW-1:0];
+      block_carry_q <= block_low_add[HalfW];
+      block_high_q <= block_high_q + BlockHighW'(block_carry_q);
       blocks_prev_q <= blocks_i;
-      budget_q <= BudgetW'(wdog_base_i) + BudgetW'(byte_budget_q) + BudgetW'(block_budget_q);
-      armed_q <= (mplier_q == '0);
+    end
+  end
+
+  // budget sum in three steps: the low halves, then the base and the high halves, then the
+  // carry between them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_low_q <= '0;
+      sum_byte_high_q <= '0;
+      sum_block_high_q <= '0;
+      sum_carries_q <= '0;
+      sum_base_q <= '0;
+      total_low_q <= '0;
+      total_high_q <= '0;
+      budget_q <= '0;
+      product_done_q <= '0;
+    end else if (job_start_i) begin
+      sum_low_q <= '0;
+      sum_byte_high_q <= '0;
+      sum_block_high_q <= '0;
+      sum_carries_q <= '0;
+      sum_base_q <= '0;
+      total_low_q <= '0;
+      total_high_q <= '0;
+      budget_q <= '0;
+      product_done_q <= '0;
+    end else begin
+      sum_low_q <= (HalfW + 1)'(byte_low_q) + (HalfW + 1)'(block_low_q);
+      sum_byte_high_q <= byte_high_q;
+      sum_block_high_q <= block_high_q;
+      sum_carries_q <= {byte_carry_q, block_carry_q};
+      sum_base_q <= wdog_base_i;
+
+      total_low_q <= (HalfW + 1)'(sum_low_q[HalfW-1:0]) + (HalfW + 1)'(sum_base_q);
+      total_high_q <= SumHighW'(sum_byte_high_q) + SumHighW'(sum_block_high_q) +
+          SumHighW'(sum_low_q[HalfW]) + SumHighW'(sum_carries_q[0]) + SumHighW'(sum_carries_q[1]);
+
+      budget_q <= {total_high_q + SumHighW'(total_low_q[HalfW]), total_low_q[HalfW-1:0]};
+      product_done_q <= {product_done_q[BudgetLag-1:0], mplier_q == '0};
     end
   end
 
   // elapsed job cycles, not counting waits
   assign counting = job_active_i && !job_end_i && !wait_i && !err_valid_q;
-  assign over_budget = (budget_q[BudgetW-1:ElapsedW] == '0) && (elapsed_q > budget_q[ElapsedW-1:0]);
+  assign over_budget = (budget_q[BudgetW-1:ElapsedW] == '0) &&
+      (elapsed_late_q[BudgetLag-1] > budget_q[ElapsedW-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       elapsed_q <= '0;
+      elapsed_late_q <= '0;
+      counting_late_q <= '0;
       fire_q <= 1'b0;
     end else if (job_start_i) begin
       elapsed_q <= ElapsedW'(!wait_i);
+      elapsed_late_q <= '0;
+      counting_late_q <= '0;
       fire_q <= 1'b0;
     end else begin
       if (counting && (elapsed_q != '1)) begin
         elapsed_q <= elapsed_q + 1'b1;
       end
-      fire_q <= armed_q && counting && over_budget && !fire_q;
+      elapsed_late_q <= {elapsed_late_q[BudgetLag-2:0], elapsed_q};
+      counting_late_q <= {counting_late_q[BudgetLag-2:0], counting};
+      fire_q <= product_done_q[BudgetLag] && counting_late_q[BudgetLag-1] && job_active_i &&
+          !job_end_i && !err_valid_q && over_budget && !fire_q;
     end
   end
 

@@ -34,6 +34,43 @@ module slp_hevc_enc_emit
     logic blk_end;
   } seg_t;
 
+  // bin counts and neighbours of the walked item, registered when it is taken
+  typedef struct packed {
+    logic [5:0] b1;
+    logic [5:0] b2;
+    logic [5:0] b3;
+    logic [5:0] b4;
+    logic [5:0] b5;
+    logic [5:0] total;
+    logic [5:0] pos;
+    logic [1:0] nbr;
+    logic [1:0][1:0] nbr_empty;
+  } walk_info_t;
+
+  // a builder step: raw bits, or up to two remaining levels with their rice parameters
+  typedef struct packed {
+    logic is_rem;
+    logic [15:0] raw;
+    logic [4:0] raw_len;
+    logic [15:0] value0;
+    logic [2:0] rice0;
+    logic two;
+    logic [15:0] value1;
+    logic [2:0] rice1;
+    logic seg_end;
+    logic blk_end;
+  } piece_t;
+
+  // the same step as bin strings, first bin in the most significant bit
+  typedef struct packed {
+    logic [31:0] bits0;
+    logic [5:0] len0;
+    logic [31:0] bits1;
+    logic [5:0] len1;
+    logic seg_end;
+    logic blk_end;
+  } strings_t;
+
   typedef enum logic [1:0] {
     BldIdle = 2'd0,
     BldSuffix = 2'd1,
@@ -50,6 +87,7 @@ module slp_hevc_enc_emit
   // regular walker
   logic walk_valid_q;
   slp_hevc_prep_t walk_q;
+  walk_info_t walk_info_q;
   logic [5:0] ptr_q;
   logic g1_prev_q;
   logic [5:0] walk_total;
@@ -68,7 +106,20 @@ module slp_hevc_enc_emit
   slp_hevc_prep_t bld_item_q;
   logic [15:0] mask_q;
   logic [2:0] rice_q;
-  logic [SegLenW-1:0] seg_len_q;
+  logic [15:0] mask_next;
+  logic [2:0] rice_new;
+  logic bld_issue;
+  piece_t piece;
+  logic piece_valid_q;
+  piece_t piece_q;
+  logic piece_take;
+  logic strings_valid_q;
+  strings_t strings_q;
+  strings_t strings;
+  logic strings_take;
+
+  // string buffer and segments
+  logic [SegLenW-1:0] seg_acc_q;
   logic [BufW-1:0] buf_q;
   logic [6:0] buf_count_q;
   logic [2:0] buf_pop;
@@ -82,8 +133,6 @@ module slp_hevc_enc_emit
   logic seg_valid;
   seg_t seg_head;
   logic [2:0] seg_count;
-  logic [15:0] mask_next;
-  logic [2:0] rice_new;
 
   // request merger
   logic byp_mode_q;
@@ -102,79 +151,83 @@ module slp_hevc_enc_emit
   assign bld_take = prep_valid_i && !bld_took_q && (bld_q == BldIdle) && !halt_i;
   assign prep_ready_o = (walk_took_q || walk_take) && (bld_took_q || bld_take);
 
-  // regular bins of an item, two per cycle from the pointer
+  // bin counts and neighbours of an item
   /* verilator lint_off UNUSEDSIGNAL */
   // each function reads the fields of the prepared item that its syntax needs
-  function automatic rbin_t bin_at(input slp_hevc_prep_t it, input logic [5:0] p,
-                                   input logic [1:0] set);
-    rbin_t b;
-    logic [2:0] log2_size;
+  function automatic walk_info_t walk_info(input slp_hevc_prep_t it);
+    walk_info_t info;
     logic [1:0] wl;
     logic [3:0] cmax;
     logic [3:0] nx;
     logic [3:0] ny;
     logic [4:0] ns;
     logic [3:0] ng;
-    logic [5:0] b1;
-    logic [5:0] b2;
-    logic [5:0] b3;
-    logic [5:0] b4;
-    logic [5:0] b5;
-    logic [5:0] total;
-    logic [5:0] pos;
-    logic [5:0] prev_pos;
-    logic [3:0] n;
-    logic [2:0] k;
-    logic [1:0] g1;
-    logic [SbIdxW-1:0] sb;
-    b = '0;
-    log2_size = it.log2_size;
-    wl = 2'(log2_size - 3'd2);
-    cmax = {log2_size, 1'b0} - 4'd1;
-    nx = '0;
-    ny = '0;
+    info = '0;
+    wl   = 2'(it.log2_size - 3'd2);
+    cmax = {it.log2_size, 1'b0} - 4'd1;
+    nx   = '0;
+    ny   = '0;
     if (it.has_last) begin
       nx = (it.x_prefix < cmax) ? it.x_prefix + 4'd1 : cmax;
       ny = (it.y_prefix < cmax) ? it.y_prefix + 4'd1 : cmax;
     end
     ns = it.sig_none ? 5'd0 : 5'(it.sig_start) + 5'd1 - 5'(it.dc_inferred);
     ng = (it.sig_count > 5'd8) ? 4'd8 : it.sig_count[3:0];
-    b1 = 6'(nx);
-    b2 = b1 + 6'(ny);
-    b3 = b2 + 6'(it.has_csbf);
-    b4 = b3 + 6'(ns);
-    b5 = b4 + 6'(ng);
-    total = b5 + 6'(it.gt1 != '0);
-    pos = scan_pos(wl, it.scan_idx, it.sb);
+    info.b1 = 6'(nx);
+    info.b2 = info.b1 + 6'(ny);
+    info.b3 = info.b2 + 6'(it.has_csbf);
+    info.b4 = info.b3 + 6'(ns);
+    info.b5 = info.b4 + 6'(ng);
+    case (it.kind)
+      ItemEmpty: info.total = it.two ? 6'd2 : 6'd1;
+      ItemZero:  info.total = 6'd16;
+      default:   info.total = info.b5 + 6'(it.gt1 != '0);
+    endcase
+    info.pos = scan_pos(wl, it.scan_idx, it.sb);
+    info.nbr = csbf_nbr(it.csbf, wl, info.pos);
+    for (int i = 0; i < 2; i++) begin
+      info.nbr_empty[i] = csbf_nbr(it.csbf, wl, scan_pos(wl, it.scan_idx, it.sb - SbIdxW'(i)));
+    end
+    return info;
+  endfunction
+
+  // regular bins of an item, two per cycle from the pointer
+  function automatic rbin_t bin_at(input slp_hevc_prep_t it, input walk_info_t info,
+                                   input logic [5:0] p, input logic [1:0] set);
+    rbin_t b;
+    logic [2:0] log2_size;
+    logic [3:0] n;
+    logic [2:0] k;
+    logic [1:0] g1;
+    b = '0;
+    log2_size = it.log2_size;
     case (it.kind)
       ItemEmpty: begin
-        sb = it.sb - SbIdxW'(p);
-        prev_pos = scan_pos(wl, it.scan_idx, sb);
-        b.ctx = csbf_ctx(it.c_idx, csbf_nbr(it.csbf, wl, prev_pos));
+        b.ctx = csbf_ctx(it.c_idx, info.nbr_empty[p[0]]);
       end
       ItemZero: begin
         n = 4'd15 - p[3:0];
-        b.ctx = sig_ctx(log2_size, it.c_idx, it.scan_idx, pos, n, csbf_nbr(it.csbf, wl, pos));
+        b.ctx = sig_ctx(log2_size, it.c_idx, it.scan_idx, info.pos, n, info.nbr);
         b.blk_end = (p == 6'd15);
       end
       default: begin
-        if (p < b1) begin
+        if (p < info.b1) begin
           b.ctx   = last_ctx(log2_size, it.c_idx, 1'b0, p[3:0]);
           b.value = (p[3:0] < it.x_prefix);
-        end else if (p < b2) begin
-          b.ctx = last_ctx(log2_size, it.c_idx, 1'b1, 4'(p - b1));
-          b.value = (4'(p - b1) < it.y_prefix);
-          b.seg_end = (p == b2 - 6'd1) && (it.x_sfx_len != '0 || it.y_sfx_len != '0);
-        end else if (p < b3) begin
-          b.ctx   = csbf_ctx(it.c_idx, csbf_nbr(it.csbf, wl, pos));
+        end else if (p < info.b2) begin
+          b.ctx = last_ctx(log2_size, it.c_idx, 1'b1, 4'(p - info.b1));
+          b.value = (4'(p - info.b1) < it.y_prefix);
+          b.seg_end = (p == info.b2 - 6'd1) && (it.x_sfx_len != '0 || it.y_sfx_len != '0);
+        end else if (p < info.b3) begin
+          b.ctx   = csbf_ctx(it.c_idx, info.nbr);
           b.value = 1'b1;
-        end else if (p < b4) begin
-          n = it.sig_start - 4'(p - b3);
-          b.ctx = sig_ctx(log2_size, it.c_idx, it.scan_idx, pos, n, csbf_nbr(it.csbf, wl, pos));
+        end else if (p < info.b4) begin
+          n = it.sig_start - 4'(p - info.b3);
+          b.ctx = sig_ctx(log2_size, it.c_idx, it.scan_idx, info.pos, n, info.nbr);
           b.value = it.sig[n];
-        end else if (p < b5) begin
+        end else if (p < info.b5) begin
           // greater1Ctx: 0 after a 1, otherwise one more per flag up to 3
-          k = 3'(p - b4);
+          k = 3'(p - info.b4);
           g1 = ((it.gt1 & ((8'd1 << k) - 8'd1)) != '0) ? 2'd0 : (k >= 3'd2) ? 2'd3 : 2'(k + 3'd1);
           b.ctx = gt1_ctx(it.c_idx, set, g1);
           b.value = it.gt1[k];
@@ -182,7 +235,7 @@ module slp_hevc_enc_emit
           b.ctx   = gt2_ctx(it.c_idx, set);
           b.value = it.gt2;
         end
-        if (p == total - 6'd1) begin
+        if (p == info.total - 6'd1) begin
           b.seg_end = 1'b1;
         end
       end
@@ -191,31 +244,10 @@ module slp_hevc_enc_emit
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [5:0] item_total(input slp_hevc_prep_t it);
-    logic [3:0] cmax;
-    logic [5:0] total;
-    cmax = {it.log2_size, 1'b0} - 4'd1;
-    case (it.kind)
-      ItemEmpty: total = it.two ? 6'd2 : 6'd1;
-      ItemZero:  total = 6'd16;
-      default: begin
-        total = 6'(it.has_csbf) + (it.sig_none ? 6'd0 : 6'(it.sig_start) + 6'd1 - 6'(it.dc_inferred)) +
-            ((it.sig_count > 5'd8) ? 6'd8 : 6'(it.sig_count)) + 6'(it.gt1 != '0);
-        if (it.has_last) begin
-          total = total + ((it.x_prefix < cmax) ? 6'(it.x_prefix) + 6'd1 : 6'(cmax)) +
-              ((it.y_prefix < cmax) ? 6'(it.y_prefix) + 6'd1 : 6'(cmax));
-        end
-      end
-    endcase
-    return total;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign walk_total = walk_valid_q ? item_total(walk_q) - ptr_q : '0;
+  assign walk_total = walk_valid_q ? walk_info_q.total - ptr_q : '0;
   assign ctx_set = {(walk_q.sb != '0) && (walk_q.c_idx == 2'd0), g1_prev_q && !walk_q.has_last};
-  assign walk_bin[0] = bin_at(walk_q, ptr_q, ctx_set);
-  assign walk_bin[1] = bin_at(walk_q, ptr_q + 6'd1, ctx_set);
+  assign walk_bin[0] = bin_at(walk_q, walk_info_q, ptr_q, ctx_set);
+  assign walk_bin[1] = bin_at(walk_q, walk_info_q, ptr_q + 6'd1, ctx_set);
 
   // two bins when two are left and two slots are free
   always_comb begin
@@ -265,6 +297,7 @@ module slp_hevc_enc_emit
   always_ff @(posedge clk_i) begin
     if (walk_take) begin
       walk_q <= prep_i;
+      walk_info_q <= walk_info(prep_i);
     end
   end
 
@@ -309,40 +342,29 @@ module slp_hevc_enc_emit
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // bypass strings: the last position suffix, the signs, then remaining levels two at a time
+  // bypass strings: the last position suffix, the signs, then remaining levels two at a time.
+  // The builder, the string expansion and the insertion into the buffer are three stages,
+  // so that no cycle holds two chained level binarizations and the buffer shift.
   always_comb begin
     logic [15:0] rest;
     logic [3:0] k0;
     logic [3:0] k1;
-    logic have0;
     logic have1;
-    logic [37:0] bins0;
-    logic [37:0] bins1;
     logic [2:0] rice1;
-    logic [6:0] room;
-    logic ok0;
-    logic ok1;
-    logic finish;
+    logic [4:0] sfx_len;
 
-    add0 = '0;
-    add1 = '0;
-    add0_len = '0;
-    add1_len = '0;
-    seg_push = 1'b0;
-    seg_in = '0;
+    piece = '0;
+    bld_issue = 1'b0;
     mask_next = mask_q;
     rice_new = rice_q;
     rest = mask_q;
     k0 = '0;
     k1 = '0;
-    have0 = 1'b0;
     have1 = 1'b0;
-    room = 7'(BufW) - buf_count_q;
 
     for (int j = 15; j >= 0; j--) begin
       if (rest[j]) begin
         k0 = 4'(j);
-        have0 = 1'b1;
       end
     end
     rest[k0] = 1'b0;
@@ -353,56 +375,39 @@ module slp_hevc_enc_emit
       end
     end
     rest[k1] = 1'b0;
-    bins0 = rem_bins(rem_of(bld_item_q, k0), rice_q);
     rice1 = rice_next(rice_q, bld_item_q.level[k0]);
-    bins1 = rem_bins(rem_of(bld_item_q, k1), rice1);
-    ok0 = have0 && (room >= 7'(bins0[37:32]));
-    ok1 = ok0 && have1 && (room >= 7'(bins0[37:32]) + 7'(bins1[37:32]));
-    finish = ok0 && (!have1 || (ok1 && rest == '0));
+    sfx_len = 5'(bld_item_q.x_sfx_len) + 5'(bld_item_q.y_sfx_len);
 
-    if (!halt_i) begin
+    if (!halt_i && (!piece_valid_q || piece_take)) begin
       case (bld_q)
         BldSuffix: begin
-          if (room >= 7'd6 && seg_ready) begin
-            add0_len = 6'(bld_item_q.x_sfx_len) + 6'(bld_item_q.y_sfx_len);
-            add0 = ((BufW'(bld_item_q.x_sfx) << bld_item_q.y_sfx_len) |
-                    BufW'(bld_item_q.y_sfx)) << (7'(BufW) - 7'(add0_len));
-            seg_push = 1'b1;
-            seg_in.len = SegLenW'(add0_len);
-          end
+          bld_issue = 1'b1;
+          piece.raw_len = sfx_len;
+          piece.raw = ((16'(bld_item_q.x_sfx) << bld_item_q.y_sfx_len) |
+                       16'(bld_item_q.y_sfx)) << (5'd16 - sfx_len);
+          piece.seg_end = 1'b1;
         end
         BldSign: begin
-          if (room >= 7'd16 && (mask_q != '0 || seg_ready)) begin
-            add0_len = 6'(bld_item_q.sign_count);
-            for (int j = 0; j < 16; j++) begin
-              add0[BufW-1-j] = (5'(j) < bld_item_q.sign_count) && bld_item_q.sign[j];
-            end
-            if (mask_q == '0) begin
-              seg_push = 1'b1;
-              seg_in.len = SegLenW'(add0_len);
-              seg_in.blk_end = bld_item_q.blk_end;
-            end
+          bld_issue = 1'b1;
+          piece.raw_len = bld_item_q.sign_count;
+          for (int j = 0; j < 16; j++) begin
+            piece.raw[15-j] = (5'(j) < bld_item_q.sign_count) && bld_item_q.sign[j];
           end
+          piece.seg_end = (mask_q == '0);
+          piece.blk_end = (mask_q == '0) && bld_item_q.blk_end;
         end
         BldRem: begin
-          // the segment closes with its last level, so that needs a free slot too
-          if (ok0 && (!finish || seg_ready)) begin
-            add0_len = bins0[37:32];
-            add0 = {bins0[31:0], 64'b0};
-            mask_next[k0] = 1'b0;
-            rice_new = rice1;
-            if (ok1) begin
-              add1_len = bins1[37:32];
-              add1 = {bins1[31:0], 64'b0};
-              mask_next[k1] = 1'b0;
-              rice_new = rice_next(rice1, bld_item_q.level[k1]);
-            end
-            if (finish) begin
-              seg_push = 1'b1;
-              seg_in.len = seg_len_q + SegLenW'(add0_len) + SegLenW'(add1_len);
-              seg_in.blk_end = bld_item_q.blk_end;
-            end
-          end
+          bld_issue = 1'b1;
+          piece.is_rem = 1'b1;
+          piece.value0 = rem_of(bld_item_q, k0);
+          piece.rice0 = rice_q;
+          piece.two = have1;
+          piece.value1 = rem_of(bld_item_q, k1);
+          piece.rice1 = rice1;
+          mask_next = rest;
+          rice_new = have1 ? rice_next(rice1, bld_item_q.level[k1]) : rice1;
+          piece.seg_end = (mask_next == '0);
+          piece.blk_end = (mask_next == '0) && bld_item_q.blk_end;
         end
         default: ;
       endcase
@@ -411,43 +416,38 @@ module slp_hevc_enc_emit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bld_q <= BldIdle;
+      bld_q  <= BldIdle;
       mask_q <= '0;
       rice_q <= '0;
-      seg_len_q <= '0;
-      buf_count_q <= '0;
     end else if (flush_i) begin
       bld_q <= BldIdle;
-      buf_count_q <= '0;
     end else begin
-      buf_count_q <= buf_count_q - 7'(buf_pop) + 7'(add0_len) + 7'(add1_len);
       case (bld_q)
         BldIdle: begin
           if (bld_take && prep_i.kind == ItemSb) begin
             mask_q <= prep_i.need;
             rice_q <= '0;
-            seg_len_q <= '0;
             bld_q <= (prep_i.has_last && (prep_i.x_sfx_len != '0 || prep_i.y_sfx_len != '0)) ?
                 BldSuffix : BldSign;
           end
         end
         BldSuffix: begin
-          if (seg_push) begin
+          if (bld_issue) begin
             bld_q <= BldSign;
           end
         end
         BldSign: begin
-          if (add0_len != '0) begin
-            seg_len_q <= SegLenW'(add0_len);
+          if (bld_issue) begin
             bld_q <= (mask_q == '0) ? BldIdle : BldRem;
           end
         end
         BldRem: begin
-          mask_q <= mask_next;
-          rice_q <= rice_new;
-          seg_len_q <= seg_len_q + SegLenW'(add0_len) + SegLenW'(add1_len);
-          if (seg_push) begin
-            bld_q <= BldIdle;
+          if (bld_issue) begin
+            mask_q <= mask_next;
+            rice_q <= rice_new;
+            if (mask_next == '0) begin
+              bld_q <= BldIdle;
+            end
           end
         end
         default: bld_q <= BldIdle;
@@ -458,6 +458,82 @@ module slp_hevc_enc_emit
   always_ff @(posedge clk_i) begin
     if (bld_take) begin
       bld_item_q <= prep_i;
+    end
+  end
+
+  // expand the levels into bin strings
+  always_comb begin
+    logic [37:0] bins0;
+    logic [37:0] bins1;
+    bins0 = rem_bins(piece_q.value0, piece_q.rice0);
+    bins1 = rem_bins(piece_q.value1, piece_q.rice1);
+    strings = '0;
+    strings.seg_end = piece_q.seg_end;
+    strings.blk_end = piece_q.blk_end;
+    if (piece_q.is_rem) begin
+      strings.bits0 = bins0[31:0];
+      strings.len0  = bins0[37:32];
+      if (piece_q.two) begin
+        strings.bits1 = bins1[31:0];
+        strings.len1  = bins1[37:32];
+      end
+    end else begin
+      strings.bits0 = {piece_q.raw, 16'b0};
+      strings.len0  = 6'(piece_q.raw_len);
+    end
+  end
+
+  assign piece_take = piece_valid_q && (!strings_valid_q || strings_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      piece_valid_q <= 1'b0;
+      piece_q <= '0;
+      strings_valid_q <= 1'b0;
+      strings_q <= '0;
+    end else if (flush_i) begin
+      piece_valid_q   <= 1'b0;
+      strings_valid_q <= 1'b0;
+    end else begin
+      if (bld_issue) begin
+        piece_valid_q <= 1'b1;
+        piece_q <= piece;
+      end else if (piece_take) begin
+        piece_valid_q <= 1'b0;
+      end
+      if (piece_take) begin
+        strings_valid_q <= 1'b1;
+        strings_q <= strings;
+      end else if (strings_take) begin
+        strings_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // both strings of a step join the buffer together; the segment closes with its last string
+  assign strings_take = strings_valid_q && !halt_i &&
+      (7'(BufW) - buf_count_q >= 7'(strings_q.len0) + 7'(strings_q.len1)) &&
+      (!strings_q.seg_end || seg_ready);
+  assign add0_len = strings_take ? strings_q.len0 : '0;
+  assign add1_len = strings_take ? strings_q.len1 : '0;
+  assign add0 = strings_take ? {strings_q.bits0, 64'b0} : '0;
+  assign add1 = strings_take ? {strings_q.bits1, 64'b0} : '0;
+  assign seg_push = strings_take && strings_q.seg_end;
+  assign seg_in.len = seg_acc_q + SegLenW'(strings_q.len0) + SegLenW'(strings_q.len1);
+  assign seg_in.blk_end = strings_q.blk_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_acc_q   <= '0;
+      buf_count_q <= '0;
+    end else if (flush_i) begin
+      seg_acc_q   <= '0;
+      buf_count_q <= '0;
+    end else begin
+      buf_count_q <= buf_count_q - 7'(buf_pop) + 7'(add0_len) + 7'(add1_len);
+      if (strings_take) begin
+        seg_acc_q <= strings_q.seg_end ? '0 : seg_in.len;
+      end
     end
   end
 
@@ -578,12 +654,15 @@ module slp_hevc_enc_emit
   assign bin_req_o = out_q;
   assign bin_req_valid_o = out_valid_q;
   assign done_valid_o = out_valid_q && bin_req_ready_i && out_blk_end_q;
-  assign idle_o = (walk_total == '0) && (bld_q == BldIdle) && (rq_count_q == '0) &&
-      (buf_count_q == '0) && (seg_count == '0) && !out_valid_q;
+  assign idle_o = (walk_total == '0) && (bld_q == BldIdle) && !piece_valid_q && !strings_valid_q &&
+      (rq_count_q == '0) && (buf_count_q == '0) && (seg_count == '0) && !out_valid_q;
 
   `SLP_ASSERT(req_hold, bin_req_valid_o && !bin_req_ready_i && !flush_i |=> bin_req_valid_o)
   `SLP_ASSERT(req_stable, bin_req_valid_o && !bin_req_ready_i && !flush_i |=> $stable(bin_req_o))
   `SLP_ASSERT(rq_bounded, rq_count_q <= 4'(RqDepth))
   `SLP_ASSERT(buf_bounded, buf_count_q <= 7'(BufW))
+  `SLP_ASSERT(strings_fit_buffer,
+              strings_valid_q |-> strings_q.len0 <= 6'd32 && strings_q.len1 <= 6'd32)
+  `SLP_ASSERT(rem_piece_has_bins, piece_valid_q && piece_q.is_rem |-> strings.len0 != '0)
 
 endmodule

@@ -56,8 +56,7 @@ module slp_hevc_enc_prep
     level = '0;
     neg   = '0;
     for (int n = 0; n < 16; n++) begin
-      value  = item_i.coef[raster4(item_i.scan_idx, 4'(n))];
-      sig[n] = (value != '0);
+      sig[n] = item_i.nonzero[raster4(item_i.scan_idx, 4'(n))];
     end
     for (int n = 0; n < 16; n++) begin
       value = item_i.coef[raster4(item_i.scan_idx, 4'(n))];

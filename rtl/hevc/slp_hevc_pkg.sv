@@ -188,19 +188,6 @@ package slp_hevc_pkg;
     DescRem = 4'd9
   } slp_hevc_desc_e;
 
-  typedef struct packed {
-    slp_hevc_desc_e kind;
-    logic start;
-    logic blk_id;
-    slp_resid_t resid;
-    logic [SbIdxW-1:0] sb;
-    logic [3:0] pos;
-    logic [2:0] count;
-    logic dc_var;
-    logic [2:0] skip;
-    logic [15:0] done_mask;
-  } slp_hevc_desc_t;
-
   // coeff_abs_level_remaining parse state between bypass bins
   typedef struct packed {
     logic done;
@@ -227,6 +214,100 @@ package slp_hevc_pkg;
     logic [2:0] rice;
     logic [RemAccW-1:0] acc;
   } slp_rem_raw_t;
+
+  // an outstanding decoder request. A rem group carries the parse state, plan and skip
+  // that it started from, and its done_mask is filled in the cycle after it is issued.
+  typedef struct packed {
+    slp_hevc_desc_e kind;
+    logic start;
+    logic blk_id;
+    slp_resid_t resid;
+    logic [SbIdxW-1:0] sb;
+    logic [3:0] pos;
+    logic [2:0] count;
+    logic dc_var;
+    logic [2:0] skip;
+    slp_rem_state_t grp_src;
+    slp_rem_plan_t grp_plan;
+    logic [2:0] grp_skip;
+    logic [15:0] done_mask;
+  } slp_hevc_desc_t;
+
+  // phases of the decoder request walk
+  typedef enum logic [3:0] {
+    PhIdle = 4'd0,
+    PhLastX = 4'd1,
+    PhLastY = 4'd2,
+    PhSuffix = 4'd3,
+    PhLastWait = 4'd4,
+    PhCsbf = 4'd5,
+    PhAlt = 4'd6,
+    PhAltRes = 4'd7,
+    PhSig = 4'd8,
+    PhGt1 = 4'd9,
+    PhGt2 = 4'd10,
+    PhSign = 4'd11,
+    PhRem = 4'd12,
+    PhRemWait = 4'd13,
+    PhRemExact = 4'd14
+  } slp_hevc_phase_e;
+
+  // state of the decoder request walk
+  typedef struct packed {
+    slp_hevc_phase_e ph;
+    slp_resid_t blk;
+    logic blk_id;
+    logic [4:0] k;
+    logic [SbIdxW-1:0] sb;
+    logic last;
+    logic [3:0] n;
+    logic g1_prev;
+    logic cont;
+    logic doomed;
+    logic use_s1;
+    slp_rem_state_t s1;
+  } slp_hevc_seq_t;
+
+  // knowledge resets that go with a state change
+  typedef struct packed {
+    logic sig_load;
+    logic sig_one;
+    logic gt1_clear;
+    logic term_clear;
+  } slp_hevc_kreset_t;
+
+  // context indices of a walk state and whether the first equals the second or third
+  typedef struct packed {
+    logic [2:0][CtxW-1:0] ctx;
+    logic same01;
+    logic same02;
+  } slp_hevc_ctx_t;
+
+  // regular request whose next modes come from equalities known in advance
+  function automatic slp_bin_req_t regular_pick(input slp_cond_e cond, input logic [CtxW-1:0] ctx,
+                                                input logic second0, input logic [CtxW-1:0] ctx0,
+                                                input logic same0, input logic second1,
+                                                input logic [CtxW-1:0] ctx1, input logic same1);
+    slp_bin_req_t req;
+    slp_next_e next0;
+    slp_next_e next1;
+    next0 = !second0 ? NextNone : same0 ? NextSame : NextIndex;
+    next1 = !second1 ? NextNone : same1 ? NextSame : NextIndex;
+    req = '0;
+    req.kind = BinRegular;
+    req.cond = cond;
+    req.sel = SelNone;
+    req.ctx_a[0] = ctx;
+    req.ctx_a[1] = ctx;
+    req.ctx_b[0] = ctx0;
+    req.ctx_b[1] = ctx1;
+    for (int s = 0; s < 2; s++) begin
+      req.next[s][0] = next0;
+      req.next[s][1] = next1;
+    end
+    req.count = 3'd1;
+    return req;
+  endfunction
 
   // one decoded sub-block: flags and signs by rank (rank 0 is the highest scan
   // position), remaining levels by their order in the bitstream
@@ -263,6 +344,7 @@ package slp_hevc_pkg;
     logic hiding;
     logic [63:0] csbf;
     logic [15:0][15:0] coef;
+    logic [15:0] nonzero;
   } slp_hevc_item_t;
 
   // a prepared item: flags by scan position or by rank, levels by rank

@@ -134,11 +134,18 @@ module tb_hevc;
   int err_seen[$];
   bit trace;
   longint idle_by_phase[16];
+  // late choices of the decoder walk by phase, greater1 group after the first, and choice
+  longint pick_seen[16][2][4];
   longint drop_by_phase[16];
 
   function automatic void fail(string msg);
     errors++;
     if (errors <= 20) $display("%0t ERROR %s", $time, msg);
+  endfunction
+
+  function automatic void check_pick(string name, int phase, int later, int choice);
+    $display("pick %s: %0d", name, pick_seen[phase][later][choice]);
+    if (pick_seen[phase][later][choice] == 0) fail($sformatf("pick never taken: %s", name));
   endfunction
 
   // execute one accepted request against the reference bins, as the engine would
@@ -284,6 +291,10 @@ module tb_hevc;
       end
       bin_req_ready <= ($urandom_range(99) < req_ready_pct);
       if (first_cycle >= 0 && !bin_req_valid && !idle) idle_by_phase[u_dec.u_req.seq_q.ph]++;
+      if (!u_dec.u_req.hold_q) begin
+        pick_seen[u_dec.u_req.seq_q.ph][u_dec.u_req.seq_q.ph == slp_hevc_pkg::PhGt1 &&
+                                        u_dec.u_req.seq_q.k != 0][u_dec.u_req.pick]++;
+      end
     end
   end
 
@@ -1047,6 +1058,18 @@ module tb_hevc;
       e_ready_pct = 100;
       run_enc($sformatf("enc rate mode %0d", mode), blks, 1, 1);
     end
+
+    // every state change that a result picks was taken
+    check_pick("last x prefix ends", slp_hevc_pkg::PhLastX, 0, 1);
+    check_pick("last y prefix ends", slp_hevc_pkg::PhLastY, 0, 1);
+    check_pick("alt group was a sig pair", slp_hevc_pkg::PhAltRes, 0, 1);
+    check_pick("alt group was the next csbf", slp_hevc_pkg::PhAltRes, 0, 2);
+    check_pick("no greater1 flags, next sub-block", slp_hevc_pkg::PhGt1, 0, 1);
+    check_pick("greater1 flags done", slp_hevc_pkg::PhGt1, 1, 1);
+    check_pick("greater2 flag not needed", slp_hevc_pkg::PhGt2, 0, 1);
+    check_pick("rem group ends the sub-block", slp_hevc_pkg::PhRemWait, 0, 1);
+    check_pick("rem group of four ones", slp_hevc_pkg::PhRemWait, 0, 2);
+    check_pick("rem group ends otherwise", slp_hevc_pkg::PhRemWait, 0, 3);
 
     if (errors == 0) begin
       $display("PASS");

@@ -1,16 +1,16 @@
 # M16 changes only the reset value of ky_term_q. The flag is read only in the y
 # prefix, and every block reaches that phase through a block start, which clears
-# the flag. That argument needs the walk's history, so the loop through seq_q, res,
-# nx, hold_nx_q and the knowledge resets is left unmatched, together with the reset
-# of the wrapper, and is proved as one sequential partition from reset by PDR.
-# Every other net is matched by name and proved as a cut point.
+# the flag. That argument needs the walk's history, so the loop through seq_q, its
+# candidate changes, res, nx, hold_nx_q and the knowledge resets is left unmatched,
+# together with the reset of the wrapper, and is proved as one sequential partition
+# from reset by PDR. Every other net is matched by name and proved as a cut point.
 
 [gold]
-read_slang -DSYNTHESIS -I gold gold/slp_pkg.sv gold/slp_hevc_pkg.sv gold/slp_hevc_dec_req.sv dec_req_reset_wrap.sv --top dec_req_reset_wrap
+read_slang -DSYNTHESIS -I gold gold/slp_pkg.sv gold/slp_hevc_pkg.sv gold/slp_hevc_dec_ctx.sv gold/slp_hevc_dec_form.sv gold/slp_hevc_dec_req.sv dec_req_reset_wrap.sv --top dec_req_reset_wrap
 prep -flatten -top dec_req_reset_wrap
 
 [gate]
-read_slang -DSYNTHESIS -I gate gate/slp_pkg.sv gate/slp_hevc_pkg.sv gate/slp_hevc_dec_req.sv dec_req_reset_wrap.sv --top dec_req_reset_wrap
+read_slang -DSYNTHESIS -I gate gate/slp_pkg.sv gate/slp_hevc_pkg.sv gate/slp_hevc_dec_ctx.sv gate/slp_hevc_dec_form.sv gate/slp_hevc_dec_req.sv dec_req_reset_wrap.sv --top dec_req_reset_wrap
 prep -flatten -top dec_req_reset_wrap
 
 [match *]
@@ -30,6 +30,14 @@ gold-nomatch u_req.seq_d
 gate-nomatch u_req.seq_d
 gold-nomatch u_req.res
 gate-nomatch u_req.res
+gold-nomatch u_req.cand
+gate-nomatch u_req.cand
+gold-nomatch u_req.cand_reset
+gate-nomatch u_req.cand_reset
+gold-nomatch u_req.cand_take
+gate-nomatch u_req.cand_take
+gold-nomatch u_req.pick
+gate-nomatch u_req.pick
 gold-nomatch u_req.nx
 gate-nomatch u_req.nx
 gold-nomatch u_req.hold_nx_q

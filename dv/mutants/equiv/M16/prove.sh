@@ -12,7 +12,8 @@ rm -rf "$work"
 mkdir -p "$work/gold" "$work/gate"
 for side in gold gate; do
   cp "$root/rtl/include/slp_assert.svh" "$root/rtl/pkg/slp_pkg.sv" \
-     "$root/rtl/hevc/slp_hevc_pkg.sv" "$root/rtl/hevc/slp_hevc_dec_req.sv" "$work/$side/"
+     "$root/rtl/hevc/slp_hevc_pkg.sv" "$root/rtl/hevc/slp_hevc_dec_ctx.sv" \
+     "$root/rtl/hevc/slp_hevc_dec_form.sv" "$root/rtl/hevc/slp_hevc_dec_req.sv" "$work/$side/"
 done
 cp "$here/M16.eqy" "$here/dec_req_reset_wrap.sv" "$work/"
 

@@ -59,6 +59,28 @@ its own. A request on offer stays unchanged until the engine takes it, even if
 a result arrives meanwhile, because every request is valid for all outcomes of
 the results it was formed without.
 
+A result reaches the engine's context read in the cycle it arrives, because
+the request of that cycle depends on it. To keep that path short, the request
+side forms up to four candidate states from registers alone: the state with
+the changes that need no result (a decoded prefix, a last position, the end
+of a sub-block's remaining levels), and up to three states that a result can
+pick. The candidates are the phase after the prefix, the two outcomes of an
+alternative group, the end of the greater1 flags or of the sub-block, the
+greater2 flag skipped, and the three outcomes of a remaining-level group. A
+queued block starts in any candidate that leaves the walk idle.
+``slp_hevc_dec_ctx`` computes the context indices of three candidates in
+parallel, with the equalities that choose ``NextSame`` over ``NextIndex``.
+The result then only picks a candidate and its contexts, and
+``slp_hevc_dec_form`` forms the request from the picked state and the counts
+that the results have shown. The fourth candidate is a bypass phase and needs
+no contexts.
+
+The commit table of a remaining-level group goes out with the request. The
+group's done mask, which tells the request side for each pattern whether the
+sub-block's last level has ended, is formed in the cycle after the issue from
+the parse state, plan and skip that the queue entry carries. The group's
+result comes a cycle later at the earliest.
+
 .. list-table:: Decoder requests
    :header-rows: 1
    :widths: 24 76
@@ -217,7 +239,14 @@ order, ranks, flags, signs, remaining levels, last position and the record
 checks), then ``slp_hevc_enc_emit``. There a walker writes the item's
 regular bins with their contexts, two per cycle, into an eight-entry queue,
 and a builder writes the item's bypass strings (last position suffixes,
-signs, then two remaining levels per cycle) into a 96-bit buffer. Each
+signs, then two remaining levels per cycle) into a 96-bit buffer. The
+builder is three stages: it picks the next step of an item (a suffix, the
+signs, or the next two remaining levels with their Rice parameters), the
+second stage binarizes the levels, and the third joins the step's strings to
+the buffer once both fit and, at the end of a segment, the segment queue has
+room. The walker registers the bin counts of each syntax element and the
+neighbor flags of an item when it takes the item, and the record reader
+marks the nonzero coefficients of a sub-block as it forms the item. Each
 request carries two regular bins, or one where a bypass string follows, or
 up to four bypass bins of one string. Regular bins pair across syntax
 elements and across empty sub-blocks, and bypass bins run across signs and
@@ -275,7 +304,9 @@ latency (two to five cycles) and backpressure, which applies ``cond``,
 syntax with random values, checks every context and flags ``NextIndex`` on
 the first bin's own context. Records and done responses are compared with
 the blocks. The encoder's requests are compared bin by bin, with random
-record gaps and engine backpressure.
+record gaps and engine backpressure. The test fails unless every candidate
+that a result can pick on the decoder's request side was picked at least
+once.
 
 Random blocks cover every size, component and scan, with and without sign
 hiding and transquant bypass. Directed blocks cover a 32x32 block with the
@@ -300,7 +331,7 @@ luma blocks, the walks reach these rates (seed 1):
      - Encoder, bins per cycle
    * - sparse
      - 1.52
-     - 1.90
+     - 1.93
    * - mixed
      - 1.71
      - 2.29

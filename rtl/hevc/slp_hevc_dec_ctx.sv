@@ -9,6 +9,9 @@ module slp_hevc_dec_ctx
     input slp_hevc_seq_t state_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [63:0] csbf_i,
+    input logic [5:0] pos_i,
+    input logic [1:0] nbr_i,
+    input logic [1:0] nbr_prev_i,
     output slp_hevc_ctx_t ctx_o
 );
 
@@ -18,9 +21,7 @@ module slp_hevc_dec_ctx
   logic [1:0] c_idx;
   logic [1:0] scan_idx;
   logic [1:0] wl;
-  logic [SbIdxW-1:0] sb_prev;
   logic [5:0] pos_cur;
-  logic [5:0] pos_prev;
   logic [5:0] pos_zero;
   logic [1:0] nbr_cur;
   logic [1:0] nbr_prev;
@@ -33,12 +34,12 @@ module slp_hevc_dec_ctx
   assign scan_idx = state_i.blk.scan_idx;
   assign wl = 2'(log2_size - 3'd2);
 
-  assign sb_prev = state_i.sb - 1'b1;
-  assign pos_cur = scan_pos(wl, scan_idx, state_i.sb);
-  assign pos_prev = scan_pos(wl, scan_idx, sb_prev);
+  // the position and neighbours of the state's sub-block and of the one before it come
+  // from sub-block indices of registers, formed before the state is chosen
+  assign pos_cur = pos_i;
+  assign nbr_cur = nbr_i;
+  assign nbr_prev = nbr_prev_i;
   assign pos_zero = scan_pos(wl, scan_idx, '0);
-  assign nbr_cur = csbf_nbr(csbf_i, wl, pos_cur);
-  assign nbr_prev = csbf_nbr(csbf_i, wl, pos_prev);
   assign nbr_zero = csbf_nbr(csbf_i, wl, pos_zero);
   assign ctx_set = {(state_i.sb != '0) && (c_idx == 2'd0), state_i.g1_prev};
   assign bin0 = {state_i.k[2:0], 1'b0};

@@ -50,6 +50,11 @@ module slp_hevc_dec_req
   slp_hevc_kreset_t [Cands-1:0] cand_reset;
   logic [Cands-1:0] cand_take;
   pick_e pick;
+  logic [2:0][1:0] cand_sb_src;
+  logic [1:0] wl_held;
+  logic [3:0][SbIdxW-1:0] sb_opt;
+  logic [3:0][5:0] pos_opt;
+  logic [3:0][1:0] nbr_opt;
   slp_hevc_ctx_t [2:0] cand_ctx;
   slp_hevc_ctx_t ctx;
 
@@ -209,6 +214,7 @@ module slp_hevc_dec_req
     cand = {Cands{seq_q}};
     cand_reset = '0;
     cand_take = '0;
+    cand_sb_src = '0;
 
     case (seq_q.ph)
       PhLastX: begin
@@ -227,6 +233,7 @@ module slp_hevc_dec_req
       PhLastWait: begin
         if (rs_blk_held && rs_i.last_ready) begin
           cand[PickPre].sb = rs_i.last_sb;
+          cand_sb_src[PickPre] = 2'd3;
           cand[PickPre].last = 1'b1;
           cand[PickPre].k = '0;
           cand_reset[PickPre].sig_load = 1'b1;
@@ -246,6 +253,7 @@ module slp_hevc_dec_req
         cand[PickA].ph = PhSig;
         cand[PickA].n = 4'd13;
         cand_reset[PickA].sig_load = 1'b1;
+        cand_sb_src[PickB] = 2'd1;
         if (seq_q.sb != SbIdxW'(1)) begin
           cand[PickB].sb = seq_q.sb - 1'b1;
           cand[PickB].ph = PhAlt;
@@ -260,6 +268,7 @@ module slp_hevc_dec_req
         if (seq_q.k == '0) begin
           cand[PickA] = next_sub_block(seq_q);
           cand_reset[PickA].sig_load = (cand[PickA].ph == PhSig);
+          cand_sb_src[PickA] = {1'b0, seq_q.sb != '0};
         end else begin
           cand[PickA].ph = PhGt2;
         end
@@ -272,11 +281,13 @@ module slp_hevc_dec_req
         if (rs_blk_held && rs_i.sb == seq_q.sb && rs_i.gt_done && rs_i.plan.count == '0) begin
           cand[PickPre] = next_sub_block(seq_q);
           cand_reset[PickPre].sig_load = (cand[PickPre].ph == PhSig);
+          cand_sb_src[PickPre] = {1'b0, seq_q.sb != '0};
         end
       end
       PhRemWait: begin
         cand[PickA] = next_sub_block(seq_q);
         cand_reset[PickA].sig_load = (cand[PickA].ph == PhSig);
+        cand_sb_src[PickA] = {1'b0, seq_q.sb != '0};
 
         // a continuation behind a group of four ones runs, otherwise s1 is exact
         if (seq_q.cont) begin
@@ -360,15 +371,34 @@ module slp_hevc_dec_req
   assign res_reset = cand_reset[pick];
   assign pend_take = cand_take[pick];
 
+  // positions and neighbours of the sub-blocks that a candidate can be in: the current
+  // one, the next two in decoding order and the one of the last position
+  assign wl_held = 2'(seq_q.blk.log2_size - 3'd2);
+  assign sb_opt[0] = seq_q.sb;
+  assign sb_opt[1] = seq_q.sb - SbIdxW'(1);
+  assign sb_opt[2] = seq_q.sb - SbIdxW'(2);
+  assign sb_opt[3] = rs_i.last_sb;
+
+  for (genvar i = 0; i < 4; i++) begin : g_pos
+    assign pos_opt[i] = scan_pos(wl_held, seq_q.blk.scan_idx, sb_opt[i]);
+    assign nbr_opt[i] = csbf_nbr(rs_i.csbf, wl_held, pos_opt[i]);
+  end
+
   // contexts of each candidate; those of C are never read, because C is a bypass phase
   for (genvar c = 0; c < 3; c++) begin : g_ctx
     slp_hevc_dec_ctx u_ctx (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .state_i(cand[c]),
-        .csbf_i (rs_i.csbf),
-        .ctx_o  (cand_ctx[c])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .state_i   (cand[c]),
+        .csbf_i    (rs_i.csbf),
+        .pos_i     (pos_opt[cand_sb_src[c]]),
+        .nbr_i     (nbr_opt[cand_sb_src[c]]),
+        .nbr_prev_i(nbr_opt[(cand_sb_src[c]==2'd3)?2'd3 : cand_sb_src[c]+2'd1]),
+        .ctx_o     (cand_ctx[c])
     );
+
+    `SLP_ASSERT(candidate_sub_block,
+                cand[c].blk_id == seq_q.blk_id |-> cand[c].sb == sb_opt[cand_sb_src[c]])
   end
 
   assign ctx = (pick == PickC) ? cand_ctx[PickPre] : cand_ctx[pick];

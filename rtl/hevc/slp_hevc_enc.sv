@@ -179,8 +179,9 @@ module slp_hevc_enc
     item_d.hiding = hiding_q;
     item_d.csbf = bitmap_q;
     item_d.coef = {rin_i.data, low_q};
-    for (int i = 0; i < 16; i++) begin
-      item_d.nonzero[i] = (item_d.coef[i] != '0);
+    // significance in scan order, so that the ranks of the preparation stage need no scan
+    for (int n = 0; n < 16; n++) begin
+      item_d.sig[n] = (item_d.coef[raster4(blk_q.scan_idx, 4'(n))] != '0);
     end
     item_load = 1'b0;
     if (st_q == RdWalk && !halt_q && !rd_err && (!item_valid_q || item_ready)) begin

@@ -540,10 +540,9 @@ module slp_hevc_enc_emit
   // the string buffer: bins leave from the top, strings join behind what stays
   always_ff @(posedge clk_i) begin
     logic [BufW-1:0] next;
-    logic [6:0] keep;
-    keep = buf_count_q - 7'(buf_pop);
-    next = buf_q << buf_pop;
-    next = next | (add0 >> keep) | (add1 >> (keep + 7'(add0_len)));
+    // join first, then pop, so that the wide shifts do not wait for the request's count
+    next = buf_q | (add0 >> buf_count_q) | (add1 >> (buf_count_q + 7'(add0_len)));
+    next = next << buf_pop;
     if (flush_i) begin
       next = '0;
     end

@@ -55,9 +55,7 @@ module slp_hevc_enc_prep
     low   = '0;
     level = '0;
     neg   = '0;
-    for (int n = 0; n < 16; n++) begin
-      sig[n] = item_i.nonzero[raster4(item_i.scan_idx, 4'(n))];
-    end
+    sig   = item_i.sig;
     for (int n = 0; n < 16; n++) begin
       value = item_i.coef[raster4(item_i.scan_idx, 4'(n))];
       rank  = '0;

@@ -344,7 +344,7 @@ package slp_hevc_pkg;
     logic hiding;
     logic [63:0] csbf;
     logic [15:0][15:0] coef;
-    logic [15:0] nonzero;
+    logic [15:0] sig;
   } slp_hevc_item_t;
 
   // a prepared item: flags by scan position or by rank, levels by rank

@@ -51,11 +51,25 @@ module slp_hevc_dec_req
   logic [Cands-1:0] cand_take;
   pick_e pick;
   logic [2:0][1:0] cand_sb_src;
-  logic [1:0] wl_held;
-  logic [3:0][SbIdxW-1:0] sb_opt;
-  logic [3:0][5:0] pos_opt;
-  logic [3:0][1:0] nbr_opt;
   slp_hevc_ctx_t [2:0] cand_ctx;
+  logic [2:0] cand_ok;
+  logic ctx_ok;
+  logic want_ok;
+
+  // contexts of the current sub-block and the three before it, and of the last
+  // position's sub-block, formed a cycle before they are read
+  slp_hevc_sb_ctx_t [3:0] tab_q;
+  logic [SbIdxW-1:0] tab_sb_q;
+  logic tab_blk_q;
+  logic tab_valid_q;
+  slp_hevc_sb_ctx_t last_tab_q;
+  logic [SbIdxW-1:0] last_tab_sb_q;
+  logic last_tab_valid_q;
+  logic tab_same;
+  logic tab_next;
+  logic last_same;
+  slp_hevc_sb_ctx_t [3:0] opt_tab;
+  logic [3:0] opt_ok;
   slp_hevc_ctx_t ctx;
 
   slp_resid_t pend_q;
@@ -72,16 +86,16 @@ module slp_hevc_dec_req
   slp_hevc_desc_t push_desc;
   slp_hevc_desc_t desc;
 
-  // done mask of the newest rem group, one cycle after its issue
+  // done mask of the newest rem group: the parse states after its first two bins are
+  // registered with the issue, and the mask is formed from them in the next cycle
   logic fill_q;
   logic fill_idx_q;
   logic fill_idx;
+  slp_rem_state_t [3:0] fill_mid;
+  slp_rem_state_t [3:0] fill_mid_q;
+  slp_rem_plan_t fill_plan_q;
+  logic [2:0] fill_skip_q;
   logic [15:0] fill_done;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // only the done mask is formed here; the commit tables went out with the request
-  logic [15:0][2:0] fill_commit;
-  slp_rem_state_t fill_ones;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic hold_q;
   slp_bin_req_t hold_req_q;
@@ -371,37 +385,80 @@ module slp_hevc_dec_req
   assign res_reset = cand_reset[pick];
   assign pend_take = cand_take[pick];
 
-  // positions and neighbours of the sub-blocks that a candidate can be in: the current
-  // one, the next two in decoding order and the one of the last position
-  assign wl_held = 2'(seq_q.blk.log2_size - 3'd2);
-  assign sb_opt[0] = seq_q.sb;
-  assign sb_opt[1] = seq_q.sb - SbIdxW'(1);
-  assign sb_opt[2] = seq_q.sb - SbIdxW'(2);
-  assign sb_opt[3] = rs_i.last_sb;
+  // sub-block tables. They are formed every cycle from the registered sub-block index,
+  // so a table read in cycle t saw the coded_sub_block_flag map of cycle t - 1. A flag
+  // decoded in between is 0 wherever a table that depends on it is read, because the
+  // alternative group reads the neighbours of the next sub-block before its own flag is
+  // known; the live_contexts assertion checks every issued request against the live map.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tab_valid_q <= 1'b0;
+      tab_sb_q <= '0;
+      tab_blk_q <= 1'b0;
+      last_tab_valid_q <= 1'b0;
+      last_tab_sb_q <= '0;
+    end else if (flush_i) begin
+      tab_valid_q <= 1'b0;
+      last_tab_valid_q <= 1'b0;
+    end else begin
+      tab_valid_q <= 1'b1;
+      tab_sb_q <= seq_q.sb;
+      tab_blk_q <= seq_q.blk_id;
+      last_tab_valid_q <= rs_blk_held && rs_i.last_ready;
+      last_tab_sb_q <= rs_i.last_sb;
+    end
+  end
 
-  for (genvar i = 0; i < 4; i++) begin : g_pos
-    assign pos_opt[i] = scan_pos(wl_held, seq_q.blk.scan_idx, sb_opt[i]);
-    assign nbr_opt[i] = csbf_nbr(rs_i.csbf, wl_held, pos_opt[i]);
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 4; i++) begin
+      tab_q[i] <= sb_contexts(seq_q.blk.log2_size, seq_q.blk.c_idx, seq_q.blk.scan_idx, rs_i.csbf,
+                              seq_q.sb - SbIdxW'(i));
+    end
+    last_tab_q <= sb_contexts(
+        seq_q.blk.log2_size, seq_q.blk.c_idx, seq_q.blk.scan_idx, rs_i.csbf, rs_i.last_sb
+    );
+  end
+
+  // tables of the current sub-block, the next two and the last position's; the walk moves
+  // down at most one sub-block a cycle
+  assign tab_same = tab_valid_q && (tab_blk_q == seq_q.blk_id) && (seq_q.sb == tab_sb_q);
+  assign tab_next = tab_valid_q && (tab_blk_q == seq_q.blk_id) &&
+      (seq_q.sb == tab_sb_q - SbIdxW'(1));
+  assign last_same = last_tab_valid_q && rs_blk_held && (rs_i.last_sb == last_tab_sb_q);
+
+  always_comb begin
+    opt_tab[0] = tab_same ? tab_q[0] : tab_next ? tab_q[1] : last_tab_q;
+    opt_ok[0]  = tab_same || tab_next || (last_same && seq_q.sb == last_tab_sb_q);
+    opt_tab[1] = tab_same ? tab_q[1] : tab_q[2];
+    opt_ok[1]  = tab_same || tab_next;
+    opt_tab[2] = tab_same ? tab_q[2] : tab_q[3];
+    opt_ok[2]  = tab_same || tab_next;
+    opt_tab[3] = last_tab_q;
+    opt_ok[3]  = last_same;
   end
 
   // contexts of each candidate; those of C are never read, because C is a bypass phase
   for (genvar c = 0; c < 3; c++) begin : g_ctx
     slp_hevc_dec_ctx u_ctx (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .state_i   (cand[c]),
-        .csbf_i    (rs_i.csbf),
-        .pos_i     (pos_opt[cand_sb_src[c]]),
-        .nbr_i     (nbr_opt[cand_sb_src[c]]),
-        .nbr_prev_i(nbr_opt[(cand_sb_src[c]==2'd3)?2'd3 : cand_sb_src[c]+2'd1]),
-        .ctx_o     (cand_ctx[c])
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .state_i  (cand[c]),
+        .cur_i    (opt_tab[cand_sb_src[c]]),
+        .cur_ok_i (opt_ok[cand_sb_src[c]]),
+        .prev_i   (opt_tab[(cand_sb_src[c]==2'd3)?2'd3 : cand_sb_src[c]+2'd1]),
+        .prev_ok_i(opt_ok[(cand_sb_src[c]==2'd3)?2'd3 : cand_sb_src[c]+2'd1]),
+        .ctx_o    (cand_ctx[c]),
+        .ok_o     (cand_ok[c])
     );
 
     `SLP_ASSERT(candidate_sub_block,
-                cand[c].blk_id == seq_q.blk_id |-> cand[c].sb == sb_opt[cand_sb_src[c]])
+                cand[c].blk_id == seq_q.blk_id |-> cand[c].sb == seq_q.sb - SbIdxW'(cand_sb_src[c]) ||
+                cand_sb_src[c] == 2'd3 && cand[c].sb == rs_i.last_sb)
   end
 
   assign ctx = (pick == PickC) ? cand_ctx[PickPre] : cand_ctx[pick];
+  assign ctx_ok = (pick == PickC) || cand_ok[pick];
+  assign want_ok = want && ctx_ok;
 
   slp_hevc_dec_form u_form (
       .clk_i          (clk_i),
@@ -430,7 +487,7 @@ module slp_hevc_dec_req
   // each outstanding result may close one sub-block of at most three beats
   assign can_go = !halt_i && (out_fresh <= 2'd1) &&
       (7'(rec_used_i) + 7'd3 * 7'(out_fresh + 2'd1) <= 7'(RecSlots));
-  assign present = hold_q || (want && can_go);
+  assign present = hold_q || (want_ok && can_go);
   assign accept = present && bin_req_ready_i;
   assign bin_req_valid_o = present;
   assign bin_req_o = hold_q ? hold_req_q : req;
@@ -447,7 +504,7 @@ module slp_hevc_dec_req
     end else begin
       seq_d = res;
       apply_reset = res_reset;
-      if (want && can_go && bin_req_ready_i) begin
+      if (want_ok && can_go && bin_req_ready_i) begin
         seq_d = nx;
         apply_reset = res_reset | iss_reset;
       end
@@ -491,7 +548,7 @@ module slp_hevc_dec_req
       hold_q <= 1'b0;
     end else begin
       seq_q <= seq_d;
-      if (!hold_q && want && can_go && !bin_req_ready_i) begin
+      if (!hold_q && want_ok && can_go && !bin_req_ready_i) begin
         hold_q <= 1'b1;
         hold_req_q <= req;
         hold_nx_q <= nx;
@@ -503,14 +560,27 @@ module slp_hevc_dec_req
     end
   end
 
-  // The done mask of a rem group is formed in the cycle after its issue, from the
-  // source state, plan and skip that it carries. Its result comes a cycle later at the
-  // earliest, and the tables stay off the path into the descriptor register.
+  // The done mask of a rem group is formed in two halves of two bins each, the first in
+  // the cycle of its issue and the second in the next cycle. Its result comes a cycle
+  // later at the earliest.
+  always_comb begin
+    for (int q = 0; q < 4; q++) begin
+      fill_mid[q] =
+          rem_pair(push_desc.grp_src, push_desc.grp_plan, push_desc.grp_skip, 3'd0, 2'(q));
+    end
+    for (int p = 0; p < 16; p++) begin
+      fill_done[p] = rem_pair(fill_mid_q[p%4], fill_plan_q, fill_skip_q, 3'd2, 2'(p / 4)).done;
+    end
+  end
+
   assign fill_idx = fill_idx_q && !res_now;
 
-  always_comb begin
-    rem_group(desc_q[fill_idx_q].grp_src, desc_q[fill_idx_q].grp_plan, desc_q[fill_idx_q].grp_skip,
-              fill_commit, fill_done, fill_ones);
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      fill_mid_q  <= fill_mid;
+      fill_plan_q <= push_desc.grp_plan;
+      fill_skip_q <= push_desc.grp_skip;
+    end
   end
 
   // outstanding requests
@@ -589,7 +659,15 @@ module slp_hevc_dec_req
   assign idle_o = (seq_q.ph == PhIdle) && !pend_valid_q && (out_q == 2'd0) && !hold_q;
 
   `SLP_ASSERT(out_bounded, out_q <= 2'd2)
+  `SLP_ASSERT(live_contexts, want_ok && can_go && !hold_q |-> ctx == state_contexts(
+                             res, sb_contexts(res.blk.log2_size, res.blk.c_idx, res.blk.scan_idx,
+                                              rs_i.csbf, res.sb), sb_contexts(
+                             res.blk.log2_size, res.blk.c_idx, res.blk.scan_idx, rs_i.csbf,
+                             res.sb - 1'b1)))
   `SLP_ASSERT(fill_before_result, fill_q |-> !(res_now && fill_idx_q == 1'b0))
+  `SLP_ASSERT(fill_whole_group, fill_q |-> fill_done == rem_done_mask(desc_q[fill_idx_q].grp_src,
+                                                                      desc_q[fill_idx_q].grp_plan,
+                                                                      desc_q[fill_idx_q].grp_skip))
   `SLP_ASSERT(rem_outcome_used, rem_live && !hold_q |-> seq_q.ph == PhRemWait)
   `SLP_ASSERT(one_rem_outcome_held, hold_q && krem_valid_q |-> !rem_fresh)
   `SLP_ASSERT(req_hold, bin_req_valid_o && !bin_req_ready_i && !flush_i |=> bin_req_valid_o)

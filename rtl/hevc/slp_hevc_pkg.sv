@@ -283,6 +283,14 @@ package slp_hevc_pkg;
     logic same02;
   } slp_hevc_ctx_t;
 
+  // contexts of one sub-block: sig_coeff_flag by scan position, whether each equals the
+  // one at the position below it, and coded_sub_block_flag
+  typedef struct packed {
+    logic [15:0][CtxW-1:0] sig;
+    logic [15:0] same_below;
+    logic [CtxW-1:0] csbf;
+  } slp_hevc_sb_ctx_t;
+
   // regular request whose next modes come from equalities known in advance
   function automatic slp_bin_req_t regular_pick(input slp_cond_e cond, input logic [CtxW-1:0] ctx,
                                                 input logic second0, input logic [CtxW-1:0] ctx0,
@@ -741,6 +749,39 @@ package slp_hevc_pkg;
     return {total, bits};
   endfunction
 
+  // parse state after two bins of a group of four, from bin first on; the first skip bins
+  // of the group are signs
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the finished flag and raw value of each step serve the result side only
+  function automatic slp_rem_state_t rem_pair(input slp_rem_state_t st, input slp_rem_plan_t plan,
+                                              input logic [2:0] skip, input logic [2:0] first,
+                                              input logic [1:0] pair);
+    slp_rem_state_t cur;
+    logic finished;
+    slp_rem_raw_t raw;
+    cur = st;
+    for (int b = 0; b < 2; b++) begin
+      if (first + 3'(b) >= skip && !cur.done) begin
+        cur = rem_step(cur, plan, pair[b], finished, raw);
+      end
+    end
+    return cur;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // done flags of a group of four by pattern, in one piece, for checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the commit table and the state after four ones are not read here
+  function automatic logic [15:0] rem_done_mask(input slp_rem_state_t st, input slp_rem_plan_t plan,
+                                                input logic [2:0] skip);
+    logic [15:0][2:0] commit;
+    logic [15:0] done_mask;
+    slp_rem_state_t ones_state;
+    rem_group(st, plan, skip, commit, done_mask, ones_state);
+    return done_mask;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // commit counts of a bypass group of four whose first skip bins are signs
   /* verilator lint_off UNUSEDSIGNAL */
   // the finished flag and raw value of each step serve the result side only
@@ -770,6 +811,75 @@ package slp_hevc_pkg;
         ones_state = cur;
       end
     end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic slp_hevc_sb_ctx_t sb_contexts(
+      input logic [2:0] log2_size, input logic [1:0] c_idx, input logic [1:0] scan_idx,
+      input logic [63:0] map, input logic [SbIdxW-1:0] sb);
+    slp_hevc_sb_ctx_t t;
+    logic [1:0] wl;
+    logic [5:0] pos;
+    logic [1:0] nbr;
+    wl  = 2'(log2_size - 3'd2);
+    pos = scan_pos(wl, scan_idx, sb);
+    nbr = csbf_nbr(map, wl, pos);
+    t   = '0;
+    for (int n = 0; n < 16; n++) begin
+      t.sig[n] = sig_ctx(log2_size, c_idx, scan_idx, pos, 4'(n), nbr);
+    end
+    for (int n = 1; n < 16; n++) begin
+      t.same_below[n] = (t.sig[n] == t.sig[n-1]);
+    end
+    t.csbf = csbf_ctx(c_idx, nbr);
+    return t;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a state's level parse and the equalities of the sub-block before it are not read
+  // contexts of a walk state from the sub-block tables of its sub-block and the one
+  // before it; the greater1 flags after the first group take ctx[0] before a 1 was seen
+  // and ctx[2] after
+  function automatic slp_hevc_ctx_t state_contexts(
+      input slp_hevc_seq_t st, input slp_hevc_sb_ctx_t cur, input slp_hevc_sb_ctx_t prev);
+    slp_hevc_ctx_t c;
+    logic [1:0] ctx_set;
+    logic [3:0] bin0;
+    ctx_set = {(st.sb != '0) && (st.blk.c_idx == 2'd0), st.g1_prev};
+    bin0 = {st.k[2:0], 1'b0};
+    c = '0;
+    case (st.ph)
+      PhLastX, PhLastY: begin
+        c.ctx[0] = last_ctx(st.blk.log2_size, st.blk.c_idx, st.ph == PhLastY, bin0);
+        c.ctx[1] = last_ctx(st.blk.log2_size, st.blk.c_idx, st.ph == PhLastY, bin0 + 4'd1);
+        c.same01 = (c.ctx[0] == c.ctx[1]);
+      end
+      PhCsbf: begin
+        c.ctx[0] = cur.csbf;
+      end
+      PhAlt: begin
+        c.ctx[0] = cur.sig[15];
+        c.ctx[1] = cur.sig[14];
+        c.same01 = cur.same_below[15];
+        c.ctx[2] = (st.sb != SbIdxW'(1)) ? prev.csbf : prev.sig[15];
+        c.same02 = (c.ctx[0] == c.ctx[2]);
+      end
+      PhSig: begin
+        c.ctx[0] = cur.sig[st.n];
+        c.ctx[1] = cur.sig[st.n-4'd1];
+        c.same01 = cur.same_below[st.n];
+      end
+      PhGt1: begin
+        c.ctx[0] = gt1_ctx(st.blk.c_idx, ctx_set, (st.k == '0) ? 2'd1 : 2'd3);
+        c.ctx[1] = gt1_ctx(st.blk.c_idx, ctx_set, 2'd2);
+        c.ctx[2] = gt1_ctx(st.blk.c_idx, ctx_set, 2'd0);
+      end
+      PhGt2: begin
+        c.ctx[0] = gt2_ctx(st.blk.c_idx, ctx_set);
+      end
+      default: ;
+    endcase
+    return c;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -34,7 +34,7 @@ module slp_hevc_dec
 
   logic flush;
   logic halt_q;
-  logic halt;
+  logic rec_stop;
   slp_hevc_desc_t head;
   logic take;
   slp_hevc_rs_t rs;
@@ -104,10 +104,10 @@ module slp_hevc_dec
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (flush),
-      .sb_valid_i     (sb_valid && !halt),
+      .sb_valid_i     (sb_valid && !rec_stop),
       .sb_i           (sb),
       .sb_rem_i       (sb_rem),
-      .hdr_valid_i    (hdr_valid && !halt),
+      .hdr_valid_i    (hdr_valid && !rec_stop),
       .hdr_i          (hdr),
       .hdr_blk_id_i   (hdr_blk_id),
       .busy_blk_i     (busy_blk),
@@ -136,7 +136,10 @@ module slp_hevc_dec
     end
   end
 
-  assign halt = halt_q || err_o.valid;
+  // A level range error of the record stage stops the record stage itself, so the
+  // records of this cycle need not wait for it. The result side raises no sub-block in
+  // the cycle of its own error.
+  assign rec_stop = halt_q || bad_req;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

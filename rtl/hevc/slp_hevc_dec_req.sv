@@ -86,16 +86,13 @@ module slp_hevc_dec_req
   slp_hevc_desc_t push_desc;
   slp_hevc_desc_t desc;
 
-  // done mask of the newest rem group: the parse states after its first two bins are
-  // registered with the issue, and the mask is formed from them in the next cycle
+  // done mask of the newest rem group, from the states after its first two bins
   logic fill_q;
   logic fill_idx_q;
   logic fill_idx;
   slp_rem_state_t [3:0] fill_mid;
-  slp_rem_state_t [3:0] fill_mid_q;
-  slp_rem_plan_t fill_plan_q;
-  logic [2:0] fill_skip_q;
   logic [15:0] fill_done;
+  slp_hevc_desc_t push_entry;
 
   logic hold_q;
   slp_bin_req_t hold_req_q;
@@ -560,28 +557,28 @@ module slp_hevc_dec_req
     end
   end
 
-  // The done mask of a rem group is formed in two halves of two bins each, the first in
-  // the cycle of its issue and the second in the next cycle. Its result comes a cycle
-  // later at the earliest.
+  // The done mask of a rem group is formed in two halves of two bins each: the states
+  // after the first two bins are stored with the issue, and the mask follows from them
+  // in the next cycle. The group's result comes a cycle later at the earliest.
   always_comb begin
     for (int q = 0; q < 4; q++) begin
       fill_mid[q] =
           rem_pair(push_desc.grp_src, push_desc.grp_plan, push_desc.grp_skip, 3'd0, 2'(q));
     end
+    push_entry = push_desc;
+    push_entry.grp_mid = fill_mid;
     for (int p = 0; p < 16; p++) begin
-      fill_done[p] = rem_pair(fill_mid_q[p%4], fill_plan_q, fill_skip_q, 3'd2, 2'(p / 4)).done;
+      fill_done[p] = rem_pair(
+        desc_q[fill_idx_q].grp_mid[p%4],
+        desc_q[fill_idx_q].grp_plan,
+        desc_q[fill_idx_q].grp_skip,
+        3'd2,
+        2'(p / 4)
+      ).done;
     end
   end
 
   assign fill_idx = fill_idx_q && !res_now;
-
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
-      fill_mid_q  <= fill_mid;
-      fill_plan_q <= push_desc.grp_plan;
-      fill_skip_q <= push_desc.grp_skip;
-    end
-  end
 
   // outstanding requests
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -601,7 +598,7 @@ module slp_hevc_dec_req
         desc_q[fill_idx].done_mask <= fill_done;
       end
       if (accept) begin
-        desc_q[out_fresh[0]] <= push_desc;
+        desc_q[out_fresh[0]] <= push_entry;
       end
       out_q <= out_fresh + {1'b0, accept};
       fill_q <= accept && (push_desc.kind == DescRem);
@@ -665,6 +662,8 @@ module slp_hevc_dec_req
                              res.blk.log2_size, res.blk.c_idx, res.blk.scan_idx, rs_i.csbf,
                              res.sb - 1'b1)))
   `SLP_ASSERT(fill_before_result, fill_q |-> !(res_now && fill_idx_q == 1'b0))
+  `SLP_ASSERT(rem_skip_agrees,
+              accept && push_desc.kind == DescRem |-> push_desc.skip == push_desc.grp_skip)
   `SLP_ASSERT(fill_whole_group, fill_q |-> fill_done == rem_done_mask(desc_q[fill_idx_q].grp_src,
                                                                       desc_q[fill_idx_q].grp_plan,
                                                                       desc_q[fill_idx_q].grp_skip))

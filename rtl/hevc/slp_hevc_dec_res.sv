@@ -72,6 +72,13 @@ module slp_hevc_dec_res
   logic [3:0] cmax;
   logic [2:0] fc;
   logic [3:0] fv;
+  logic [3:0] pat;
+  slp_rem_state_t rem_in;
+  slp_rem_state_t rem_half;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // for checks only: the group's end state in one piece
+  slp_rem_state_t rem_whole;
+  /* verilator lint_on UNUSEDSIGNAL */
   slp_rem_plan_t plan_q;
   slp_rem_plan_t plan_d;
   logic hidden_q;
@@ -154,6 +161,20 @@ module slp_hevc_dec_res
   assign cmax = {log2_size, 1'b0} - 4'd1;
   assign fc = bin_res_i.count;
   assign fv = bin_res_i.value[3:0];
+  assign rem_in = q.rem_on ? q.rem : rem_start(plan_q.count);
+  assign rem_whole = rem_pair(
+      rem_pair(rem_in, plan_q, head_i.skip, 3'd0, pat[1:0]), plan_q, head_i.skip, 3'd2, pat[3:2]
+  );
+
+  always_comb begin
+    case (fc)
+      3'd0: pat = 4'h0;
+      3'd1: pat = {3'b0, fv[0]};
+      3'd2: pat = {2'b0, fv[1:0]};
+      3'd3: pat = {1'b0, fv[2:0]};
+      default: pat = fv;
+    endcase
+  end
 
   always_comb begin
     logic [4:0] last_x;
@@ -193,6 +214,7 @@ module slp_hevc_dec_res
     finished = 1'b0;
     raw = '0;
     idx = '0;
+    rem_half = '0;
     alt_is_csbf = !q.in_sb;
 
     if (take_i && !err_q && !bin_res_i.dropped) begin
@@ -286,21 +308,32 @@ module slp_hevc_dec_res
           d.gt2_seen = 1'b1;
         end
         DescSign, DescRem: begin
-          d.rem = q.rem_on ? q.rem : rem_start(plan_q.count);
+          d.rem = rem_in;
           for (int b = 0; b < 4; b++) begin
-            if (3'(b) < fc) begin
-              if (head_i.kind == DescSign || 3'(b) < head_i.skip) begin
-                d.sign[d.sign_count[3:0]] = fv[b];
-                d.sign_count = d.sign_count + 5'd1;
-              end else begin
-                idx = d.rem.idx[3:0];
-                d.rem = rem_step(d.rem, plan_q, fv[b], finished, raw);
+            if (3'(b) < fc && (head_i.kind == DescSign || 3'(b) < head_i.skip)) begin
+              d.sign[d.sign_count[3:0]] = fv[b];
+              d.sign_count = d.sign_count + 5'd1;
+            end
+          end
+
+          // levels in two halves of two bins: the first from the registered state, the
+          // second from the request's state after the first two bins of this pattern
+          if (head_i.kind == DescRem) begin
+            rem_half = rem_in;
+            for (int b = 0; b < 4; b++) begin
+              if (b == 2) begin
+                rem_half = head_i.grp_mid[pat[1:0]];
+              end
+              if (3'(b) < fc && 3'(b) >= head_i.skip && !rem_half.done) begin
+                idx = rem_half.idx[3:0];
+                rem_half = rem_step(rem_half, plan_q, fv[b], finished, raw);
                 d.rem_on = 1'b1;
                 if (finished) begin
                   d.rem_val[idx] = raw;
                 end
               end
             end
+            d.rem = rem_half;
           end
           if (d.rem.err) begin
             err_now  = 1'b1;
@@ -431,6 +464,14 @@ module slp_hevc_dec_res
   end
 
   assign err_o.valid = err_now && !err_q;
+
+  // the request side formed the group from the state that its result finds here
+  `SLP_ASSERT(
+      rem_group_source,
+      take_i && !err_q && !bin_res_i.dropped && head_i.kind == DescRem |-> head_i.grp_src == rem_in && head_i.grp_plan == plan_q)
+  `SLP_ASSERT(
+      rem_group_whole,
+      take_i && !err_q && !bin_res_i.dropped && head_i.kind == DescRem |-> rem_half == rem_whole)
   assign err_o.code = err_code;
   assign idle_o = !q.active;
 

@@ -216,7 +216,8 @@ package slp_hevc_pkg;
   } slp_rem_raw_t;
 
   // an outstanding decoder request. A rem group carries the parse state, plan and skip
-  // that it started from, and its done_mask is filled in the cycle after it is issued.
+  // that it starts from, the states after its first two bins by their pattern (stored
+  // with the issue), and its done_mask (filled in the next cycle).
   typedef struct packed {
     slp_hevc_desc_e kind;
     logic start;
@@ -230,6 +231,7 @@ package slp_hevc_pkg;
     slp_rem_state_t grp_src;
     slp_rem_plan_t grp_plan;
     logic [2:0] grp_skip;
+    slp_rem_state_t [3:0] grp_mid;
     logic [15:0] done_mask;
   } slp_hevc_desc_t;
 

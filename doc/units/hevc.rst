@@ -68,18 +68,43 @@ pick. The candidates are the phase after the prefix, the two outcomes of an
 alternative group, the end of the greater1 flags or of the sub-block, the
 greater2 flag skipped, and the three outcomes of a remaining-level group. A
 queued block starts in any candidate that leaves the walk idle.
-``slp_hevc_dec_ctx`` computes the context indices of three candidates in
+``slp_hevc_dec_ctx`` gives the context indices of three candidates in
 parallel, with the equalities that choose ``NextSame`` over ``NextIndex``.
 The result then only picks a candidate and its contexts, and
 ``slp_hevc_dec_form`` forms the request from the picked state and the counts
 that the results have shown. The fourth candidate is a bypass phase and needs
 no contexts.
 
-The commit table of a remaining-level group goes out with the request. The
-group's done mask, which tells the request side for each pattern whether the
-sub-block's last level has ended, is formed in the cycle after the issue from
-the parse state, plan and skip that the queue entry carries. The group's
-result comes a cycle later at the earliest.
+The significance and coded_sub_block_flag contexts come from sub-block
+tables: for one sub-block, the sixteen sig_coeff_flag contexts, whether each
+equals the one below it, and the coded_sub_block_flag context. Tables are
+registered every cycle for the current sub-block and the three before it,
+and for the sub-block of the last position, so a table read in cycle *t*
+used the coded_sub_block_flag map of cycle *t* - 1. A flag decoded in
+between is 0 wherever a table that depends on it is read, because the
+alternative group reads the neighbors of the next sub-block before its own
+flag is known, and an assertion compares every issued request with
+contexts from the current map. The walk moves down at most one sub-block a
+cycle, so the tables of the current sub-block are those registered for it or
+for the one above it. A request that needs a table not yet registered waits a
+cycle. This happens once per block, in the cycle that the last position is
+registered.
+
+A remaining-level group is parsed in two halves of two bins. With the issue,
+the request side stores in the queue entry the parse state after the group's
+first two bins, one for each of their four patterns. From these it forms the
+group's done mask in the next cycle, and the result side finishes the group
+from the stored state that matches the result's first two bins, while it
+takes the levels that end in the first two bins from its own state. The
+commit table still goes out with the request. Assertions check that the
+result side holds the state that the group was formed from, and that the two
+halves give the state of the whole group.
+
+A level range error of the record stage stops the record stage itself, so
+the record stage takes a sub-block of the cycle of its own error and then
+drops it. Other errors stop the record stage's input from the next cycle on,
+or in the same cycle for a bad residual request. The result side never
+closes a sub-block in the cycle of its own error.
 
 .. list-table:: Decoder requests
    :header-rows: 1
@@ -188,8 +213,9 @@ Stall causes
 The request side is idle when more than one result is outstanding, and in
 these cases:
 
-* the last position, for one cycle after each prefix and until the decoded
-  last position is registered;
+* the last position, for one cycle after each prefix and until a cycle after
+  the decoded last position is registered, when its sub-block's contexts
+  are registered;
 * the first remaining-level group of a sub-block with few signs, until the
   greater2 result is registered;
 * a remaining-level group whose result is neither all ones nor the end: the

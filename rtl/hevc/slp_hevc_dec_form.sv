@@ -47,10 +47,12 @@ module slp_hevc_dec_form
   logic [2:0] grp_skip;
   logic [15:0][2:0] grp_commit;
   /* verilator lint_off UNUSEDSIGNAL */
-  // the done mask of a group is formed in the cycle after its issue
+  // the done mask of a group is formed in the cycle after its issue, and the state after
+  // four ones in closed form; the table's own serve the checks
   logic [15:0] grp_done;
-  /* verilator lint_on UNUSEDSIGNAL */
   slp_rem_state_t grp_ones;
+  /* verilator lint_on UNUSEDSIGNAL */
+  slp_rem_state_t grp_s1;
 
   function automatic logic [2:0] suffix_len(input logic [3:0] prefix);
     return (prefix > 4'd3) ? 3'(prefix[3:1] - 3'd1) : 3'd0;
@@ -103,6 +105,8 @@ module slp_hevc_dec_form
     endcase
     rem_group(grp_src, rs_i.plan, grp_skip, grp_commit, grp_done, grp_ones);
   end
+
+  assign grp_s1 = rem_ones(grp_src, rs_i.plan, grp_skip);
 
   // request for the resolved state; its contexts come ready from ctx_i
   always_comb begin
@@ -333,7 +337,7 @@ module slp_hevc_dec_form
             desc_o.skip = sign_left[2:0];
             nx_o.ph = PhRemWait;
             nx_o.cont = 1'b0;
-            nx_o.s1 = grp_ones;
+            nx_o.s1 = grp_s1;
           end else begin
             req_o = bypass_req(sign_left[2:0]);
             desc_o.kind = DescSign;
@@ -356,7 +360,7 @@ module slp_hevc_dec_form
           desc_o.kind = DescRem;
           nx_o.ph = PhRemWait;
           nx_o.cont = 1'b0;
-          nx_o.s1 = grp_ones;
+          nx_o.s1 = grp_s1;
         end
       end
 
@@ -369,7 +373,7 @@ module slp_hevc_dec_form
           req_o.commit = grp_commit;
           desc_o.kind = DescRem;
           nx_o.cont = 1'b1;
-          nx_o.s1 = grp_ones;
+          nx_o.s1 = grp_s1;
         end
       end
 
@@ -383,7 +387,7 @@ module slp_hevc_dec_form
           nx_o.cont = 1'b0;
           nx_o.doomed = 1'b0;
           nx_o.use_s1 = 1'b0;
-          nx_o.s1 = grp_ones;
+          nx_o.s1 = grp_s1;
         end
       end
 

@@ -771,6 +771,52 @@ package slp_hevc_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // parse state after a group of four whose bins after the skip signs are all 1, in closed
+  // form: ones run on in the prefix, or finish the suffix and start the next prefix, so at
+  // most one level ends
+  function automatic slp_rem_state_t rem_ones(input slp_rem_state_t st, input slp_rem_plan_t plan,
+                                              input logic [2:0] skip);
+    slp_rem_state_t nx;
+    logic [2:0] n;
+    logic [2:0] k;
+    logic [5:0] total;
+    logic [4:0] acc;
+    logic [1:0] base;
+    logic grow;
+    nx = st;
+    n  = (skip >= 3'd4) ? 3'd0 : 3'd4 - skip;
+    if (st.done || n == 3'd0) begin
+      return nx;
+    end
+    if (!st.suffix) begin
+      total = 6'(st.ones) + 6'(n);
+      if (total > 6'(HevcRemPrefixMax)) begin
+        nx.ones = 5'(HevcRemPrefixMax);
+        nx.err  = 1'b1;
+      end else begin
+        nx.ones = 5'(total);
+      end
+      return nx;
+    end
+    if (st.left > 5'(n)) begin
+      nx.acc  = (st.acc << n) | ((RemAccW'(1) << n) - RemAccW'(1));
+      nx.left = st.left - 5'(n);
+      return nx;
+    end
+    k = 3'(st.left);
+    acc = 5'(st.acc << k) | ((5'd1 << k) - 5'd1);
+    base = rem_base(plan.has3, plan.twos, st.idx);
+    grow = (st.ones >= 5'd3) || ({2'b0, acc} + 7'(base) > (7'(5'd3 - st.ones) << st.rice));
+    nx.rice = (grow && st.rice != 3'd4) ? st.rice + 3'd1 : st.rice;
+    nx.idx = st.idx + 1'b1;
+    nx.suffix = 1'b0;
+    nx.left = '0;
+    nx.acc = '0;
+    nx.done = (st.idx + 1'b1 == plan.count);
+    nx.ones = nx.done ? 5'd0 : 5'(n - k);
+    return nx;
+  endfunction
+
   // done flags of a group of four by pattern, in one piece, for checks
   /* verilator lint_off UNUSEDSIGNAL */
   // the commit table and the state after four ones are not read here

@@ -8,6 +8,8 @@ module slp_hevc_dec_ctx
     // contexts need the phase, position and geometry of a state, not its level parse
     input slp_hevc_seq_t state_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic start_i,
+    input slp_hevc_ctx_t start_ctx_i,
     input slp_hevc_sb_ctx_t cur_i,
     input logic cur_ok_i,
     input slp_hevc_sb_ctx_t prev_i,
@@ -18,7 +20,8 @@ module slp_hevc_dec_ctx
 
   `include "slp_assert.svh"
 
-  assign ctx_o = state_contexts(state_i, cur_i, prev_i);
+  // a block start takes the contexts registered with its residual request
+  assign ctx_o = start_i ? start_ctx_i : state_contexts(state_i, cur_i, prev_i);
 
   // a phase that reads a sub-block table waits while that table is not yet formed
   always_comb begin

@@ -40,11 +40,10 @@ module slp_hevc_dec_rec
   // stage v: magnitudes formed
   logic v_valid_q;
   logic v_sb_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the greater1 and greater2 flags are used up in the magnitudes, and synthesis drops them
   slp_hevc_sb_t v_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [15:0][16:0] v_mag_q;
+  logic [15:0][15:0] v_rem_q;
+  logic [15:0] v_need_q;
+  logic [15:0][3:0] v_order_q;
   logic v_hdr_q;
   slp_rec_hdr_t v_hdr_data_q;
   logic v_id_q;
@@ -74,7 +73,8 @@ module slp_hevc_dec_rec
   logic [1:0][AxiDataW-1:0] beat;
 
   logic [15:0][15:0] rem_v;
-  logic [15:0][16:0] mags;
+  logic [15:0] need;
+  logic [15:0][3:0] order;
   logic a_move;
   logic v_move;
   logic b_move;
@@ -91,17 +91,12 @@ module slp_hevc_dec_rec
     end
   end
 
-  // magnitudes: 1 + greater1 + greater2 + remaining, formed in stage a so that the range
-  // check of stage v, which raises the error event, is short
+  // which coefficients have a remaining level, and its place in the list, formed in
+  // stage a so that the range check of stage v, which raises the error event, is short
   always_comb begin
-    logic [15:0] need;
-    logic [3:0] order;
-    logic [16:0] mag;
     logic in_range;
     logic first;
-
     need = '0;
-    mags = '0;
     for (int k = 0; k < 16; k++) begin
       in_range = (5'(k) < a_q.sig_count);
       first = (k < 8) && (3'(k) == a_q.g2_rank);
@@ -112,41 +107,45 @@ module slp_hevc_dec_rec
       end
     end
     for (int k = 0; k < 16; k++) begin
-      in_range = (5'(k) < a_q.sig_count);
-      first = (k < 8) && (3'(k) == a_q.g2_rank);
-      order = '0;
+      order[k] = '0;
       for (int i = 0; i < k; i++) begin
-        order = order + 4'(need[i]);
+        order[k] = order[k] + 4'(need[i]);
       end
-      mag = 17'd1;
-      if (k < 8) begin
-        mag = mag + 17'(a_q.gt1[k]) + 17'(first && a_q.gt2);
-      end
-      if (need[k]) begin
-        mag = mag + 17'(rem_v[order]);
-      end
-      mags[k] = in_range ? mag : 17'd0;
     end
   end
 
-  // signed levels, with the hidden sign from parity
+  // levels: 1 + greater1 + greater2 + remaining, with the hidden sign from parity
   always_comb begin
+    logic [16:0] mag;
+    logic [15:0][16:0] mags;
     logic parity;
     logic in_range;
     logic neg;
+    logic first;
 
     parity = 1'b0;
     range_err = 1'b0;
+    mags = '0;
     for (int k = 0; k < 16; k++) begin
-      parity = parity ^ v_mag_q[k][0];
+      in_range = (5'(k) < v_q.sig_count);
+      first = (k < 8) && (3'(k) == v_q.g2_rank);
+      mag = 17'd1;
+      if (k < 8) begin
+        mag = mag + 17'(v_q.gt1[k]) + 17'(first && v_q.gt2);
+      end
+      if (v_need_q[k]) begin
+        mag = mag + 17'(v_rem_q[v_order_q[k]]);
+      end
+      mags[k] = in_range ? mag : 17'd0;
+      parity  = parity ^ (in_range && mag[0]);
     end
     for (int k = 0; k < 16; k++) begin
       in_range = (5'(k) < v_q.sig_count);
       neg = (v_q.hidden && 5'(k) + 5'd1 == v_q.sig_count) ? parity : v_q.sign[k];
-      if (in_range && (v_mag_q[k] > 17'd32768 || (v_mag_q[k] == 17'd32768 && !neg))) begin
+      if (in_range && (mags[k] > 17'd32768 || (mags[k] == 17'd32768 && !neg))) begin
         range_err = 1'b1;
       end
-      level[k] = neg ? 16'(-v_mag_q[k]) : v_mag_q[k][15:0];
+      level[k] = neg ? 16'(-mags[k]) : mags[k][15:0];
     end
   end
 
@@ -281,7 +280,9 @@ module slp_hevc_dec_rec
     if (a_move) begin
       v_q <= a_q;
       v_id_q <= a_id_q;
-      v_mag_q <= mags;
+      v_rem_q <= rem_v;
+      v_need_q <= need;
+      v_order_q <= order;
       v_hdr_data_q <= a_hdr_data_q;
     end
     if (v_move) begin

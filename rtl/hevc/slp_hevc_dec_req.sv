@@ -73,6 +73,13 @@ module slp_hevc_dec_req
   slp_hevc_ctx_t ctx;
 
   slp_resid_t pend_q;
+  slp_hevc_seq_t start_state;
+  slp_hevc_ctx_t start_ctx_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // for checks only: the first contexts of the pending block, formed live
+  slp_hevc_seq_t pend_state;
+  slp_hevc_ctx_t start_ctx_live;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic pend_valid_q;
   logic pend_take;
 
@@ -437,15 +444,17 @@ module slp_hevc_dec_req
   // contexts of each candidate; those of C are never read, because C is a bypass phase
   for (genvar c = 0; c < 3; c++) begin : g_ctx
     slp_hevc_dec_ctx u_ctx (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .state_i  (cand[c]),
-        .cur_i    (opt_tab[cand_sb_src[c]]),
-        .cur_ok_i (opt_ok[cand_sb_src[c]]),
-        .prev_i   (opt_tab[(cand_sb_src[c]==2'd3)?2'd3 : cand_sb_src[c]+2'd1]),
-        .prev_ok_i(opt_ok[(cand_sb_src[c]==2'd3)?2'd3 : cand_sb_src[c]+2'd1]),
-        .ctx_o    (cand_ctx[c]),
-        .ok_o     (cand_ok[c])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .state_i    (cand[c]),
+        .start_i    (cand_take[c]),
+        .start_ctx_i(start_ctx_q),
+        .cur_i      (opt_tab[cand_sb_src[c]]),
+        .cur_ok_i   (opt_ok[cand_sb_src[c]]),
+        .prev_i     (opt_tab[(cand_sb_src[c]==2'd3)?2'd3 : cand_sb_src[c]+2'd1]),
+        .prev_ok_i  (opt_ok[(cand_sb_src[c]==2'd3)?2'd3 : cand_sb_src[c]+2'd1]),
+        .ctx_o      (cand_ctx[c]),
+        .ok_o       (cand_ok[c])
     );
 
     `SLP_ASSERT(candidate_sub_block,
@@ -508,7 +517,19 @@ module slp_hevc_dec_req
     end
   end
 
-  // pending residual request
+  // pending residual request, with the contexts of its first request, so that a block
+  // start needs no context adders behind the choice of the candidate
+  always_comb begin
+    start_state = '0;
+    start_state.ph = PhLastX;
+    start_state.blk = resid_i;
+    pend_state = '0;
+    pend_state.ph = PhLastX;
+    pend_state.blk = pend_q;
+  end
+
+  assign start_ctx_live = state_contexts(pend_state, '0, '0);
+
   assign resid_ready_o = !pend_valid_q && !halt_i;
   assign bad_req_o = resid_valid_i && resid_ready_o &&
       (resid_i.log2_size < 3'd2 || resid_i.log2_size > 3'd5 || resid_i.c_idx == 2'd3 ||
@@ -518,12 +539,14 @@ module slp_hevc_dec_req
     if (!rst_ni) begin
       pend_valid_q <= 1'b0;
       pend_q <= '0;
+      start_ctx_q <= '0;
     end else if (flush_i) begin
       pend_valid_q <= 1'b0;
     end else begin
       if (resid_valid_i && resid_ready_o && !bad_req_o) begin
         pend_valid_q <= 1'b1;
         pend_q <= resid_i;
+        start_ctx_q <= state_contexts(start_state, '0, '0);
       end else if (pend_take && !hold_q) begin
         pend_valid_q <= 1'b0;
       end
@@ -656,6 +679,7 @@ module slp_hevc_dec_req
   assign idle_o = (seq_q.ph == PhIdle) && !pend_valid_q && (out_q == 2'd0) && !hold_q;
 
   `SLP_ASSERT(out_bounded, out_q <= 2'd2)
+  `SLP_ASSERT(start_contexts, pend_valid_q |-> start_ctx_q == start_ctx_live)
   `SLP_ASSERT(live_contexts, want_ok && can_go && !hold_q |-> ctx == state_contexts(
                              res, sb_contexts(res.blk.log2_size, res.blk.c_idx, res.blk.scan_idx,
                                               rs_i.csbf, res.sb), sb_contexts(

@@ -161,7 +161,13 @@ module slp_hevc_dec_res
   assign cmax = {log2_size, 1'b0} - 4'd1;
   assign fc = bin_res_i.count;
   assign fv = bin_res_i.value[3:0];
-  assign rem_in = q.rem_on ? q.rem : rem_start(plan_q.count);
+  // The parse state is zero but for its done flag until the first remaining-level bin of
+  // a sub-block, as rem_start gives it, so only that flag needs the plan. This keeps
+  // the select off the other bits, which lead into the request's commit tables.
+  always_comb begin
+    rem_in = q.rem;
+    rem_in.done = q.rem_on ? q.rem.done : (plan_q.count == '0);
+  end
   assign rem_whole = rem_pair(
       rem_pair(rem_in, plan_q, head_i.skip, 3'd0, pat[1:0]), plan_q, head_i.skip, 3'd2, pat[3:2]
   );
@@ -435,7 +441,7 @@ module slp_hevc_dec_res
   assign rs_o.hidden = hidden_q;
   assign rs_o.gt_done = q.in_sb && gt_done_q;
   assign rs_o.plan = plan_q;
-  assign rs_o.rem = q.rem_on ? q.rem : rem_start(plan_q.count);
+  assign rs_o.rem = rem_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -464,6 +470,8 @@ module slp_hevc_dec_res
   end
 
   assign err_o.valid = err_now && !err_q;
+
+  `SLP_ASSERT(rem_zero_before_use, !q.rem_on |-> {1'b0, q.rem[$bits(slp_rem_state_t)-2:0]} == '0)
 
   // the request side formed the group from the state that its result finds here
   `SLP_ASSERT(

@@ -51,6 +51,10 @@ module slp_hevc_dec_form
   // four ones in closed form; the table's own serve the checks
   logic [15:0] grp_done;
   slp_rem_state_t grp_ones;
+  // for checks only: the tables one plain step at a time
+  logic [15:0][2:0] ref_commit;
+  logic [15:0] ref_done;
+  slp_rem_state_t ref_ones;
   /* verilator lint_on UNUSEDSIGNAL */
   slp_rem_state_t grp_s1;
 
@@ -104,6 +108,7 @@ module slp_hevc_dec_form
       default: ;
     endcase
     rem_group(grp_src, rs_i.plan, grp_skip, grp_commit, grp_done, grp_ones);
+    rem_group_ref(grp_src, rs_i.plan, grp_skip, ref_commit, ref_done, ref_ones);
   end
 
   assign grp_s1 = rem_ones(grp_src, rs_i.plan, grp_skip);

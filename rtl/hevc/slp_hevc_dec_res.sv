@@ -74,7 +74,7 @@ module slp_hevc_dec_res
   logic [3:0] fv;
   logic [3:0] pat;
   slp_rem_state_t rem_in;
-  slp_rem_state_t rem_half;
+  slp_rem_fast_t rem_half;
   /* verilator lint_off UNUSEDSIGNAL */
   // for checks only: the group's end state in one piece
   slp_rem_state_t rem_whole;
@@ -325,21 +325,21 @@ module slp_hevc_dec_res
           // levels in two halves of two bins: the first from the registered state, the
           // second from the request's state after the first two bins of this pattern
           if (head_i.kind == DescRem) begin
-            rem_half = rem_in;
+            rem_half = rem_fast_in(rem_in, plan_q);
             for (int b = 0; b < 4; b++) begin
               if (b == 2) begin
-                rem_half = head_i.grp_mid[pat[1:0]];
+                rem_half = rem_fast_in(head_i.grp_mid[pat[1:0]], plan_q);
               end
-              if (3'(b) < fc && 3'(b) >= head_i.skip && !rem_half.done) begin
-                idx = rem_half.idx[3:0];
-                rem_half = rem_step(rem_half, plan_q, fv[b], finished, raw);
+              if (3'(b) < fc && 3'(b) >= head_i.skip && !rem_half.st.done) begin
+                idx = rem_half.st.idx[3:0];
+                rem_half = rem_fast_step(rem_half, plan_q, fv[b], finished, raw);
                 d.rem_on = 1'b1;
                 if (finished) begin
                   d.rem_val[idx] = raw;
                 end
               end
             end
-            d.rem = rem_half;
+            d.rem = rem_half.st;
           end
           if (d.rem.err) begin
             err_now  = 1'b1;
@@ -479,7 +479,7 @@ module slp_hevc_dec_res
       take_i && !err_q && !bin_res_i.dropped && head_i.kind == DescRem |-> head_i.grp_src == rem_in && head_i.grp_plan == plan_q)
   `SLP_ASSERT(
       rem_group_whole,
-      take_i && !err_q && !bin_res_i.dropped && head_i.kind == DescRem |-> rem_half == rem_whole)
+      take_i && !err_q && !bin_res_i.dropped && head_i.kind == DescRem |-> rem_half.st == rem_whole)
   assign err_o.code = err_code;
   assign idle_o = !q.active;
 

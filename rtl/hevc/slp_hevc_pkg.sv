@@ -215,6 +215,16 @@ package slp_hevc_pkg;
     logic [RemAccW-1:0] acc;
   } slp_rem_raw_t;
 
+  // a parse state with flags that the next steps decide on, kept ahead so that a chain of
+  // steps needs no adder between its decisions: the level being parsed is the last one, one
+  // suffix bin is left, and the base level of the current level
+  typedef struct packed {
+    slp_rem_state_t st;
+    logic last;
+    logic left_one;
+    logic [1:0] base;
+  } slp_rem_fast_t;
+
   // an outstanding decoder request. A rem group carries the parse state, plan and skip
   // that it starts from, the states after its first two bins by their pattern (stored
   // with the issue), and its done_mask (filled in the next cycle).
@@ -704,6 +714,78 @@ package slp_hevc_pkg;
     return nx;
   endfunction
 
+  function automatic slp_rem_fast_t rem_fast_in(input slp_rem_state_t st,
+                                                input slp_rem_plan_t plan);
+    slp_rem_fast_t x;
+    x.st = st;
+    x.last = (st.idx + 1'b1 == plan.count);
+    x.left_one = (st.left == 5'd1);
+    x.base = rem_base(plan.has3, plan.twos, st.idx);
+    return x;
+  endfunction
+
+  // rem_step on a state with its flags. The suffix length is 0 exactly when rice is 0 and
+  // at most three ones were seen, and 1 for rice 1 below four ones or for four ones and
+  // rice 0, so neither test waits for the length adder.
+  function automatic slp_rem_fast_t rem_fast_step(input slp_rem_fast_t x, input slp_rem_plan_t plan,
+                                                  input logic bin, output logic finished,
+                                                  output slp_rem_raw_t raw);
+    slp_rem_fast_t y;
+    logic [4:0] len;
+    logic len_zero;
+    logic len_one;
+    logic grow;
+    y = x;
+    finished = 1'b0;
+    raw = '0;
+    if (x.st.done) begin
+      return y;
+    end
+    len = (x.st.ones < 5'd3) ? 5'(x.st.rice) : x.st.ones - 5'd3 + 5'(x.st.rice);
+    len_zero = (x.st.rice == 3'd0) && (x.st.ones <= 5'd3);
+    len_one = (x.st.ones < 5'd3) ? (x.st.rice == 3'd1) :
+        ((x.st.ones == 5'd3 && x.st.rice == 3'd1) || (x.st.ones == 5'd4 && x.st.rice == 3'd0));
+    if (!x.st.suffix) begin
+      if (bin) begin
+        if (x.st.ones == 5'(HevcRemPrefixMax)) begin
+          y.st.err = 1'b1;
+        end else begin
+          y.st.ones = x.st.ones + 5'd1;
+        end
+      end else if (len_zero) begin
+        finished = 1'b1;
+      end else begin
+        y.st.suffix = 1'b1;
+        y.st.left = len;
+        y.st.acc = '0;
+        y.left_one = len_one;
+      end
+    end else begin
+      y.st.acc   = {x.st.acc[RemAccW-2:0], bin};
+      y.st.left  = x.st.left - 5'd1;
+      y.left_one = (x.st.left == 5'd2);
+      finished   = x.left_one;
+    end
+    if (finished) begin
+      raw.ones = y.st.ones;
+      raw.rice = x.st.rice;
+      raw.acc = y.st.acc;
+      grow = (y.st.ones >= 5'd3) ||
+          ({2'b0, y.st.acc[4:0]} + 7'(x.base) > (7'(5'd3 - y.st.ones) << x.st.rice));
+      y.st.rice = (grow && x.st.rice != 3'd4) ? x.st.rice + 3'd1 : x.st.rice;
+      y.st.idx = x.st.idx + 1'b1;
+      y.st.suffix = 1'b0;
+      y.st.ones = '0;
+      y.st.left = '0;
+      y.st.acc = '0;
+      y.st.done = x.last;
+      y.last = (x.st.idx + 5'd2 == plan.count);
+      y.left_one = 1'b0;
+      y.base = rem_base(plan.has3, plan.twos, x.st.idx + 1'b1);
+    end
+    return y;
+  endfunction
+
   // last_sig_coeff prefix of a coordinate
   function automatic logic [3:0] last_prefix(input logic [4:0] v);
     if (v < 5'd4) begin
@@ -758,16 +840,16 @@ package slp_hevc_pkg;
   function automatic slp_rem_state_t rem_pair(input slp_rem_state_t st, input slp_rem_plan_t plan,
                                               input logic [2:0] skip, input logic [2:0] first,
                                               input logic [1:0] pair);
-    slp_rem_state_t cur;
+    slp_rem_fast_t cur;
     logic finished;
     slp_rem_raw_t raw;
-    cur = st;
+    cur = rem_fast_in(st, plan);
     for (int b = 0; b < 2; b++) begin
-      if (first + 3'(b) >= skip && !cur.done) begin
-        cur = rem_step(cur, plan, pair[b], finished, raw);
+      if (first + 3'(b) >= skip && !cur.st.done) begin
+        cur = rem_fast_step(cur, plan, pair[b], finished, raw);
       end
     end
-    return cur;
+    return cur.st;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -825,7 +907,7 @@ package slp_hevc_pkg;
     logic [15:0][2:0] commit;
     logic [15:0] done_mask;
     slp_rem_state_t ones_state;
-    rem_group(st, plan, skip, commit, done_mask, ones_state);
+    rem_group_ref(st, plan, skip, commit, done_mask, ones_state);
     return done_mask;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -837,6 +919,35 @@ package slp_hevc_pkg;
                                     input logic [2:0] skip, output logic [15:0][2:0] commit,
                                     output logic [15:0] done_mask,
                                     output slp_rem_state_t ones_state);
+    slp_rem_fast_t cur;
+    logic finished;
+    slp_rem_raw_t raw;
+    logic [2:0] used;
+    ones_state = st;
+    for (int p = 0; p < 16; p++) begin
+      cur  = rem_fast_in(st, plan);
+      used = '0;
+      for (int b = 0; b < 4; b++) begin
+        if (3'(b) < skip) begin
+          used = used + 3'd1;
+        end else if (!cur.st.done) begin
+          used = used + 3'd1;
+          cur  = rem_fast_step(cur, plan, p[b], finished, raw);
+        end
+      end
+      commit[p] = used;
+      done_mask[p] = cur.st.done;
+      if (p == 15) begin
+        ones_state = cur.st;
+      end
+    end
+  endfunction
+
+  // the same tables one plain step at a time, for checks
+  function automatic void rem_group_ref(input slp_rem_state_t st, input slp_rem_plan_t plan,
+                                        input logic [2:0] skip, output logic [15:0][2:0] commit,
+                                        output logic [15:0] done_mask,
+                                        output slp_rem_state_t ones_state);
     slp_rem_state_t cur;
     logic finished;
     slp_rem_raw_t raw;

@@ -67,8 +67,9 @@ of a sub-block's remaining levels), and up to three states that a result can
 pick. The candidates are the phase after the prefix, the two outcomes of an
 alternative group, the end of the greater1 flags or of the sub-block, the
 greater2 flag skipped, and the three outcomes of a remaining-level group. A
-queued block starts in any candidate that leaves the walk idle.
-``slp_hevc_dec_ctx`` gives the context indices of three candidates in
+queued block starts in any candidate that leaves the walk idle, with the
+contexts of its first request registered when its residual request was
+taken. ``slp_hevc_dec_ctx`` gives the context indices of three candidates in
 parallel, with the equalities that choose ``NextSame`` over ``NextIndex``.
 The result then only picks a candidate and its contexts, and
 ``slp_hevc_dec_form`` forms the request from the picked state and the counts
@@ -78,27 +79,29 @@ no contexts.
 The significance and coded_sub_block_flag contexts come from sub-block
 tables: for one sub-block, the sixteen sig_coeff_flag contexts, whether each
 equals the one below it, and the coded_sub_block_flag context. Tables are
-registered every cycle for the current sub-block and the three before it,
-and for the sub-block of the last position, so a table read in cycle *t*
-used the coded_sub_block_flag map of cycle *t* - 1. A flag decoded in
-between is 0 wherever a table that depends on it is read, because the
-alternative group reads the neighbors of the next sub-block before its own
-flag is known, and an assertion compares every issued request with
-contexts from the current map. The walk moves down at most one sub-block a
-cycle, so the tables of the current sub-block are those registered for it or
-for the one above it. A request that needs a table not yet registered waits a
-cycle. This happens once per block, in the cycle that the last position is
-registered.
+registered every cycle for the current sub-block and the three that follow
+it in decoding order, and for the sub-block of the last position, so a table
+read in cycle *t* used the coded_sub_block_flag map of cycle *t* - 1. A flag
+decoded in between cannot change a context that is read, because neighbor
+flags are read in the cycle after one of them is decoded only where that
+flag is 0 (the alternative group). An assertion compares every issued
+request with contexts from the current map. Because the walk moves to the
+next sub-block at most once a cycle, the registered tables always include
+those of the current sub-block and the next two. A request that needs a
+table not yet registered waits a cycle, which happens once per block, in the
+cycle that the last position is registered.
 
 A remaining-level group is parsed in two halves of two bins. With the issue,
 the request side stores in the queue entry the parse state after the group's
-first two bins, one for each of their four patterns. From these it forms the
-group's done mask in the next cycle, and the result side finishes the group
-from the stored state that matches the result's first two bins, while it
-takes the levels that end in the first two bins from its own state. The
-commit table still goes out with the request. Assertions check that the
+first two bins, one for each of their four patterns. From these states it
+forms the group's done mask in the next cycle, and the result side finishes
+the group from the stored state that matches the result's first two bins,
+while it takes the levels that end in the first two bins from its own state.
+The commit table still goes out with the request. Assertions check that the
 result side holds the state that the group was formed from, and that the two
-halves give the state of the whole group.
+halves give the state of the whole group. The state after a group of four
+ones, which a continuation group starts from, is formed in closed form,
+because at most one level can end in such a group.
 
 A level range error of the record stage stops the record stage itself, so
 the record stage takes a sub-block of the cycle of its own error and then
@@ -197,8 +200,9 @@ decoding order, followed by the header beat with ``hdr`` set.
    * - others
      - 0
 
-The record stage takes a finished sub-block in four steps (remaining values,
-levels by rank with the hidden sign, positions in raster order, beats). The
+The record stage takes a finished sub-block in four steps (remaining values
+with the place of each in the list of remaining levels, levels by rank with
+the hidden sign and the range check, positions in raster order, beats). The
 hidden sign is negative when the sum of the sub-block's levels is odd. The
 header beat and ``done_valid_o`` wait until every request of the block,
 including dropped ones, has its result. ``done_valid_o`` pulses in the cycle

@@ -99,6 +99,8 @@ module slp_hevc_dec_req
   logic fill_idx;
   slp_rem_state_t [3:0] fill_mid;
   logic [15:0] fill_done;
+  logic [15:0] fill_err;
+  slp_rem_state_t [15:0] fill_end;
   slp_hevc_desc_t push_entry;
 
   logic hold_q;
@@ -591,13 +593,15 @@ module slp_hevc_dec_req
     push_entry = push_desc;
     push_entry.grp_mid = fill_mid;
     for (int p = 0; p < 16; p++) begin
-      fill_done[p] = rem_pair(
+      fill_end[p] = rem_pair(
         desc_q[fill_idx_q].grp_mid[p%4],
         desc_q[fill_idx_q].grp_plan,
         desc_q[fill_idx_q].grp_skip,
         3'd2,
         2'(p / 4)
-      ).done;
+      );
+      fill_done[p] = fill_end[p].done;
+      fill_err[p] = fill_end[p].err;
     end
   end
 
@@ -619,6 +623,7 @@ module slp_hevc_dec_req
       end
       if (fill_q) begin
         desc_q[fill_idx].done_mask <= fill_done;
+        desc_q[fill_idx].err_mask  <= fill_err;
       end
       if (accept) begin
         desc_q[out_fresh[0]] <= push_entry;

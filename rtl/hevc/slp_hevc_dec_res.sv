@@ -75,6 +75,8 @@ module slp_hevc_dec_res
   logic [3:0] pat;
   slp_rem_state_t rem_in;
   slp_rem_fast_t rem_half;
+  logic rem_done_fast;
+  logic rem_err_fast;
   /* verilator lint_off UNUSEDSIGNAL */
   // for checks only: the group's end state in one piece
   slp_rem_state_t rem_whole;
@@ -168,6 +170,17 @@ module slp_hevc_dec_res
     rem_in = q.rem;
     rem_in.done = q.rem_on ? q.rem.done : (plan_q.count == '0);
   end
+  // the end of a group decides from the flags that the request side formed by pattern, so
+  // that the close of the sub-block does not wait for the parse
+  always_comb begin
+    rem_done_fast = rem_in.done;
+    rem_err_fast  = rem_in.err;
+    if (head_i.kind == DescRem && fc > head_i.skip && !rem_in.done) begin
+      rem_done_fast = head_i.done_mask[pat];
+      rem_err_fast  = head_i.err_mask[pat];
+    end
+  end
+
   assign rem_whole = rem_pair(
       rem_pair(rem_in, plan_q, head_i.skip, 3'd0, pat[1:0]), plan_q, head_i.skip, 3'd2, pat[3:2]
   );
@@ -341,7 +354,7 @@ module slp_hevc_dec_res
             end
             d.rem = rem_half.st;
           end
-          if (d.rem.err) begin
+          if (rem_err_fast) begin
             err_now  = 1'b1;
             err_code = ErrEgkPrefix;
           end
@@ -388,7 +401,7 @@ module slp_hevc_dec_res
       if (d.sig_count == '0) begin
         complete = 1'b1;
       end else if (gt_done_d && d.sign_count == d.sig_count - 5'(hidden_d) &&
-                   (plan_d.count == '0 || (d.rem_on && d.rem.done))) begin
+                   (plan_d.count == '0 || (d.rem_on && rem_done_fast))) begin
         complete = 1'b1;
       end
     end
@@ -477,6 +490,12 @@ module slp_hevc_dec_res
   `SLP_ASSERT(
       rem_group_source,
       take_i && !err_q && !bin_res_i.dropped && head_i.kind == DescRem |-> head_i.grp_src == rem_in && head_i.grp_plan == plan_q)
+  `SLP_ASSERT(
+      rem_group_has_level_bin,
+      take_i && !err_q && !bin_res_i.dropped && head_i.kind == DescRem |-> fc > head_i.skip || rem_in.done)
+  `SLP_ASSERT(
+      rem_flags_by_pattern,
+      take_i && !err_q && !bin_res_i.dropped && head_i.kind == DescRem |-> rem_done_fast == rem_half.st.done && rem_err_fast == rem_half.st.err)
   `SLP_ASSERT(
       rem_group_whole,
       take_i && !err_q && !bin_res_i.dropped && head_i.kind == DescRem |-> rem_half.st == rem_whole)

@@ -227,7 +227,7 @@ package slp_hevc_pkg;
 
   // an outstanding decoder request. A rem group carries the parse state, plan and skip
   // that it starts from, the states after its first two bins by their pattern (stored
-  // with the issue), and its done_mask (filled in the next cycle).
+  // with the issue), and its done and error flags by pattern (filled in the next cycle).
   typedef struct packed {
     slp_hevc_desc_e kind;
     logic start;
@@ -243,6 +243,7 @@ package slp_hevc_pkg;
     logic [2:0] grp_skip;
     slp_rem_state_t [3:0] grp_mid;
     logic [15:0] done_mask;
+    logic [15:0] err_mask;
   } slp_hevc_desc_t;
 
   // phases of the decoder request walk

@@ -10,6 +10,7 @@ module slp_hevc_dec_ctx
     /* verilator lint_on UNUSEDSIGNAL */
     input logic start_i,
     input slp_hevc_ctx_t start_ctx_i,
+    input slp_hevc_blk_ctx_t blk_i,
     input slp_hevc_sb_ctx_t cur_i,
     input logic cur_ok_i,
     input slp_hevc_sb_ctx_t prev_i,
@@ -21,7 +22,7 @@ module slp_hevc_dec_ctx
   `include "slp_assert.svh"
 
   // a block start takes the contexts registered with its residual request
-  assign ctx_o = start_i ? start_ctx_i : state_contexts(state_i, cur_i, prev_i);
+  assign ctx_o = start_i ? start_ctx_i : state_contexts(state_i, cur_i, prev_i, blk_i);
 
   // a phase that reads a sub-block table waits while that table is not yet formed
   always_comb begin

@@ -52,6 +52,7 @@ module slp_hevc_dec_req
   pick_e pick;
   logic [2:0][1:0] cand_sb_src;
   slp_hevc_ctx_t [2:0] cand_ctx;
+  slp_hevc_blk_ctx_t blk_ctx;
   logic [2:0] cand_ok;
   logic ctx_ok;
   logic want_ok;
@@ -76,9 +77,11 @@ module slp_hevc_dec_req
   slp_hevc_seq_t start_state;
   slp_hevc_ctx_t start_ctx_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  // for checks only: the first contexts of the pending block, formed live
+  // for checks only: the first contexts of the pending block, and those of the resolved
+  // state, formed live
   slp_hevc_seq_t pend_state;
   slp_hevc_ctx_t start_ctx_live;
+  slp_hevc_ctx_t live_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic pend_valid_q;
   logic pend_take;
@@ -443,6 +446,9 @@ module slp_hevc_dec_req
     opt_ok[3]  = last_same;
   end
 
+  // contexts that depend on the current block alone, from its registered geometry
+  assign blk_ctx = block_contexts(seq_q.blk.log2_size, seq_q.blk.c_idx);
+
   // contexts of each candidate; those of C are never read, because C is a bypass phase
   for (genvar c = 0; c < 3; c++) begin : g_ctx
     slp_hevc_dec_ctx u_ctx (
@@ -451,6 +457,7 @@ module slp_hevc_dec_req
         .state_i    (cand[c]),
         .start_i    (cand_take[c]),
         .start_ctx_i(start_ctx_q),
+        .blk_i      (blk_ctx),
         .cur_i      (opt_tab[cand_sb_src[c]]),
         .cur_ok_i   (opt_ok[cand_sb_src[c]]),
         .prev_i     (opt_tab[(cand_sb_src[c]==2'd3)?2'd3 : cand_sb_src[c]+2'd1]),
@@ -530,7 +537,20 @@ module slp_hevc_dec_req
     pend_state.blk = pend_q;
   end
 
-  assign start_ctx_live = state_contexts(pend_state, '0, '0);
+  assign live_ctx = state_contexts(
+      res,
+      sb_contexts(
+          res.blk.log2_size, res.blk.c_idx, res.blk.scan_idx, rs_i.csbf, res.sb
+      ),
+      sb_contexts(
+          res.blk.log2_size, res.blk.c_idx, res.blk.scan_idx, rs_i.csbf, res.sb - 1'b1
+      ),
+      block_contexts(
+          res.blk.log2_size, res.blk.c_idx)
+  );
+  assign start_ctx_live = state_contexts(
+      pend_state, '0, '0, block_contexts(pend_q.log2_size, pend_q.c_idx)
+  );
 
   assign resid_ready_o = !pend_valid_q && !halt_i;
   assign bad_req_o = resid_valid_i && resid_ready_o &&
@@ -548,7 +568,9 @@ module slp_hevc_dec_req
       if (resid_valid_i && resid_ready_o && !bad_req_o) begin
         pend_valid_q <= 1'b1;
         pend_q <= resid_i;
-        start_ctx_q <= state_contexts(start_state, '0, '0);
+        start_ctx_q <= state_contexts(
+            start_state, '0, '0, block_contexts(resid_i.log2_size, resid_i.c_idx)
+        );
       end else if (pend_take && !hold_q) begin
         pend_valid_q <= 1'b0;
       end
@@ -685,11 +707,7 @@ module slp_hevc_dec_req
 
   `SLP_ASSERT(out_bounded, out_q <= 2'd2)
   `SLP_ASSERT(start_contexts, pend_valid_q |-> start_ctx_q == start_ctx_live)
-  `SLP_ASSERT(live_contexts, want_ok && can_go && !hold_q |-> ctx == state_contexts(
-                             res, sb_contexts(res.blk.log2_size, res.blk.c_idx, res.blk.scan_idx,
-                                              rs_i.csbf, res.sb), sb_contexts(
-                             res.blk.log2_size, res.blk.c_idx, res.blk.scan_idx, rs_i.csbf,
-                             res.sb - 1'b1)))
+  `SLP_ASSERT(live_contexts, want_ok && can_go && !hold_q |-> ctx == live_ctx)
   `SLP_ASSERT(fill_before_result, fill_q |-> !(res_now && fill_idx_q == 1'b0))
   `SLP_ASSERT(rem_skip_agrees,
               accept && push_desc.kind == DescRem |-> push_desc.skip == push_desc.grp_skip)

@@ -304,6 +304,15 @@ package slp_hevc_pkg;
     logic [CtxW-1:0] csbf;
   } slp_hevc_sb_ctx_t;
 
+  // contexts that depend on the block alone: the last position prefix bins of x and y with
+  // whether each equals the next, and greater1 and greater2 by {ctxSet, greater1Ctx}
+  typedef struct packed {
+    logic [1:0][11:0][CtxW-1:0] last;
+    logic [1:0][11:0] last_same_next;
+    logic [15:0][CtxW-1:0] gt1;
+    logic [3:0][CtxW-1:0] gt2;
+  } slp_hevc_blk_ctx_t;
+
   // regular request whose next modes come from equalities known in advance
   function automatic slp_bin_req_t regular_pick(input slp_cond_e cond, input logic [CtxW-1:0] ctx,
                                                 input logic second0, input logic [CtxW-1:0] ctx0,
@@ -1000,19 +1009,43 @@ package slp_hevc_pkg;
   // contexts of a walk state from the sub-block tables of its sub-block and the one
   // before it; the greater1 flags after the first group take ctx[0] before a 1 was seen
   // and ctx[2] after
+  function automatic slp_hevc_blk_ctx_t block_contexts(input logic [2:0] log2_size,
+                                                       input logic [1:0] c_idx);
+    slp_hevc_blk_ctx_t t;
+    t = '0;
+    for (int y = 0; y < 2; y++) begin
+      for (int b = 0; b < 12; b++) begin
+        t.last[y][b] = last_ctx(log2_size, c_idx, y != 0, 4'(b));
+      end
+      for (int b = 0; b < 11; b++) begin
+        t.last_same_next[y][b] = (t.last[y][b] == t.last[y][b+1]);
+      end
+    end
+    for (int i = 0; i < 16; i++) begin
+      t.gt1[i] = gt1_ctx(c_idx, 2'(i / 4), 2'(i % 4));
+    end
+    for (int i = 0; i < 4; i++) begin
+      t.gt2[i] = gt2_ctx(c_idx, 2'(i));
+    end
+    return t;
+  endfunction
+
   function automatic slp_hevc_ctx_t state_contexts(
-      input slp_hevc_seq_t st, input slp_hevc_sb_ctx_t cur, input slp_hevc_sb_ctx_t prev);
+      input slp_hevc_seq_t st, input slp_hevc_sb_ctx_t cur, input slp_hevc_sb_ctx_t prev,
+      input slp_hevc_blk_ctx_t blk);
     slp_hevc_ctx_t c;
     logic [1:0] ctx_set;
     logic [3:0] bin0;
+    logic is_y;
     ctx_set = {(st.sb != '0) && (st.blk.c_idx == 2'd0), st.g1_prev};
     bin0 = {st.k[2:0], 1'b0};
+    is_y = (st.ph == PhLastY);
     c = '0;
     case (st.ph)
       PhLastX, PhLastY: begin
-        c.ctx[0] = last_ctx(st.blk.log2_size, st.blk.c_idx, st.ph == PhLastY, bin0);
-        c.ctx[1] = last_ctx(st.blk.log2_size, st.blk.c_idx, st.ph == PhLastY, bin0 + 4'd1);
-        c.same01 = (c.ctx[0] == c.ctx[1]);
+        c.ctx[0] = blk.last[is_y][bin0];
+        c.ctx[1] = blk.last[is_y][bin0+4'd1];
+        c.same01 = blk.last_same_next[is_y][bin0];
       end
       PhCsbf: begin
         c.ctx[0] = cur.csbf;
@@ -1030,12 +1063,12 @@ package slp_hevc_pkg;
         c.same01 = cur.same_below[st.n];
       end
       PhGt1: begin
-        c.ctx[0] = gt1_ctx(st.blk.c_idx, ctx_set, (st.k == '0) ? 2'd1 : 2'd3);
-        c.ctx[1] = gt1_ctx(st.blk.c_idx, ctx_set, 2'd2);
-        c.ctx[2] = gt1_ctx(st.blk.c_idx, ctx_set, 2'd0);
+        c.ctx[0] = blk.gt1[{ctx_set, (st.k=='0)?2'd1 : 2'd3}];
+        c.ctx[1] = blk.gt1[{ctx_set, 2'd2}];
+        c.ctx[2] = blk.gt1[{ctx_set, 2'd0}];
       end
       PhGt2: begin
-        c.ctx[0] = gt2_ctx(st.blk.c_idx, ctx_set);
+        c.ctx[0] = blk.gt2[ctx_set];
       end
       default: ;
     endcase

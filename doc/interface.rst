@@ -84,6 +84,8 @@ only with buffer room for all of its beats.
      - slice byte writes (encoder)
    * - 10
      - completion record writes
+   * - 11
+     - saved context set writes
 
 Reset
 -----
@@ -298,7 +300,8 @@ that its bus transactions are charged to.
      - sign data hiding enabled (H.265 only)
    * - 0
      - [12]
-     - initialize contexts from the snapshot left by the previous job
+     - ``INIT_SAVED``: initialize contexts from the saved set at the init
+       address instead of the table image
    * - 0
      - [14:13]
      - number of 0x00 bytes that precede the slice data in the NAL unit (0
@@ -322,16 +325,39 @@ that its bus transactions are charged to.
      - 
      - decoder: record buffer capacity in bytes; encoder: length of the
        input record stream in bytes; a multiple of 16
-   * - 7 to 15
+   * - 7, 8
      - 
-     - reserved, must be zero
+     - init address [31:0], [39:32] in word 8 bits [7:0]: the saved set
+       read when ``INIT_SAVED`` is set, 64-byte aligned; ignored otherwise
+   * - 9, 10
+     - 
+     - wavefront save address [31:0], [39:32] in word 10 bits [7:0]: where
+       a ``SnapWpp`` snapshot is written, 64-byte aligned; ignored unless
+       word 13 bit 0 is set
+   * - 11, 12
+     - 
+     - dependent-slice save address [31:0], [39:32] in word 12 bits [7:0]:
+       where a ``SnapDep`` snapshot is written, 64-byte aligned; ignored
+       unless word 13 bit 1 is set
+   * - 13
+     - [0]
+     - ``SAVE_WPP``: the job may take ``SnapWpp`` snapshots
+   * - 13
+     - [1]
+     - ``SAVE_DEP``: the job may take ``SnapDep`` snapshots
+   * - 13 to 15
+     - 
+     - other bits reserved, must be zero
 
-A descriptor fails its checks, and its job completes with ``ErrDesc``
-without running, when the standard is above 1, the init type is above 3
-(H.264) or 2 (H.265), the QP is above 51, the zero count is above 2, the
-record address is not 16-byte aligned, the record length is not a multiple of
-16, the field flag is set for H.265 or the sign hiding flag for H.264, the
-decoder slice length is 0, or a reserved bit is set.
+The upper 24 bits of words 2, 5, 8, 10 and 12 are reserved. A descriptor
+fails its checks, and its job completes with ``ErrDesc`` without running,
+when the standard is above 1, the init type is above 3 (H.264) or 2
+(H.265), the QP is above 51, the zero count is above 2, the record address
+is not 16-byte aligned, the record length is not a multiple of 16, the field
+flag is set for H.265 or the sign hiding flag for H.264, the decoder slice
+length is 0, ``INIT_SAVED`` is set and the init address is not 64-byte
+aligned, a save kind is enabled and its address is not 64-byte aligned, or a
+reserved bit is set.
 
 Table image
 -----------
@@ -523,8 +549,10 @@ that its operation does not use are ignored.
      - ``value`` holds the bits; the engine pads to the byte boundary and
        re-initializes the same way
    * - ``SynSnapshot``
-     - Copies the context states, after every earlier bin, for the next job
-       (see Context snapshot).
+     - ``snap`` (``SnapWpp`` or ``SnapDep``). Copies the context states,
+       after every earlier bin, and writes them to the job's save address
+       of that kind (see Saved context sets). The response is ``RspOk`` once
+       the copy is taken.
      - same
    * - ``SynAbort``
      - ``abort_code``. Ends the job with ``ErrParserAbort``.
@@ -565,14 +593,15 @@ A job is one slice segment, or one substream where tiles or wavefront rows
 split a slice. Jobs complete in submission order.
 
 1. The engine reads the descriptor and checks it.
-2. It prepares the job: it reads the job's initial-state block into the idle
-   context bank (unless the job uses the snapshot) and starts reading its
-   input (slice bytes or records).
+2. It prepares the job: it reads the job's initial states (the table
+   image's block, or the saved set at the init address) into the idle
+   context bank and starts reading its input (slice bytes or records).
 3. The job is ready when its bank is complete, the tables are valid and the
    previous job has ended. A begin request with the job's tag then starts it.
 4. The job ends at a terminate bin of 1 of an end kind after the trailing
    check (decoder) or the last output byte (encoder), or at its first error.
-5. After every data write of the job has its B response, the engine writes
+5. After every data write of the job, its saved-set writes included, has
+   its B response, the engine writes
    the completion record, advances ``CMPL_HEAD``, sets ``IRQ_STATUS.JOB_DONE``
    and, for an error, ``JOB_ERROR``.
 
@@ -580,7 +609,7 @@ A job that fails before it runs completes with its error and the flag
 ``NotRun`` when it reaches the head, without a begin request. It fails
 before it runs when an error is charged to it before its begin request is
 accepted: a descriptor check, a read error on its descriptor, initial states
-or input, invalid tables, or a missing snapshot. An error charged in the
+or input, or invalid tables. An error charged in the
 cycle in which its begin is accepted, or later, aborts the running job
 instead. A parser that sends a begin for a job that completed ``NotRun``
 receives ``RspAborted``, and the next job is left alone.
@@ -722,30 +751,49 @@ output. The job then completes with ``ErrStreamOverflow``, the overflow flag,
 and the exact number of bytes needed in word 2. A slice that ends exactly at
 the capacity completes normally.
 
-Context snapshot
-----------------
+Saved context sets
+------------------
 
-The engine has two context banks. While a job runs on the active bank, the
-idle bank receives the next job's initial states, or a snapshot of the active
-bank. A snapshot serves only the job that immediately follows the job that
-took it (a job that completed ``NotRun`` in between counts as following),
-and only if that job's descriptor selects the snapshot. If the next job's
-descriptor, already read, selects the table image, a snapshot request is
-answered ``RspOk`` and has no effect. If the next descriptor has not been read
-yet, the snapshot is taken, and a later table-image job overwrites it. A job
-whose run on the syntax port ends with an error leaves no valid snapshot (a
-write error reported after its end does not change this), and the last of
-several snapshot requests in one job is the one that counts. A snapshot job
-whose previous job left no valid snapshot completes with
-``ErrSnapshotInvalid``.
+Stored context sets live in memory with their stream. A saved set has the
+layout of an initial-state block of the table image: 512 bytes, byte ``c``
+holding the state of context ``c`` as ``{valMPS, pStateIdx}``, at a 64-byte
+aligned address. The engine keeps no set of its own between jobs, so jobs of
+several streams may be interleaved in the ring in any order.
 
-One snapshot serves these stream structures: wavefront rows, one job per
-row, where the parser takes the snapshot after the second CTU of each row;
-and dependent slice segments without wavefronts, where the parser takes a
-snapshot before every end_of_slice_segment_flag so that the last one holds
-the states at the segment's end (a terminate bin uses no context). A stream
-that combines wavefronts with dependent slice segments ending inside a row
-needs two snapshots at once and is not served.
+A ``SynSnapshot`` request names its kind. ``SnapWpp`` is the wavefront
+storage (the parser takes it after the second CTU of a row) and ``SnapDep``
+the dependent-slice storage (taken at the end of a slice segment, before its
+end_of_slice_segment_flag). The engine copies the active context bank after
+every earlier bin, 16 states per cycle, and writes the set to the job's save
+address of that kind with AXI ID 11. A job may take any number of snapshots
+of either kind, each written in full, in request order. A snapshot of a kind
+that the job's descriptor does not enable ends the job with
+``ErrSnapshotInvalid``. No later request is carried out while the copy is
+taken, so a snapshot holds the syntax port for 36 cycles when the snapshot
+buffer is free. The buffer holds one set, so a second snapshot waits until
+both bursts of the first have been issued. Encoder and decoder behave alike.
+
+A job whose descriptor sets ``INIT_SAVED`` reads its initial states from the
+init address through the initialization path of the table image (ID 1,
+eight states per cycle into the idle bank). The set it reads holds every
+snapshot write of the jobs before it in the ring: the engine issues the read
+only after every earlier job has ended and every snapshot of those jobs has
+its B response. The job then waits for that read, so it starts about 100
+cycles plus the memory latency later than a table-image job would. The
+engine does not forward a set from its write buffer. The engine does not
+record which job wrote a set, so a set whose write failed is read as memory
+holds it. The host sees that failure in the writing job's completion record.
+
+A snapshot write is charged to the job that took it. An error response is
+``ErrAxiWrite`` of that job, and the job completes only after every one of
+its snapshot writes has its B response, so the error is in its own
+completion record. A read error on a saved set is ``ErrAxiRead`` of the job
+that reads it, which completes ``NotRun``.
+
+A reset abandons a set being written. After a pin reset, or a soft reset
+whose drain cut off a set before both of its bursts were issued, the set at
+that address is undefined, and the host restarts each stream with a
+table-image job.
 
 Errors
 ------
@@ -785,7 +833,7 @@ Errors
      - SLVERR or DECERR on a read of the job
    * - 0x11
      - ``ErrAxiWrite``
-     - SLVERR or DECERR on a write of the job
+     - SLVERR or DECERR on a write of the job, a saved-set write included
    * - 0x12
      - ``ErrWatchdog``
      - the job exceeded its watchdog budget
@@ -806,7 +854,8 @@ Errors
      - the job reached the head while the tables were invalid
    * - 0x22
      - ``ErrSnapshotInvalid``
-     - a snapshot job without a valid snapshot
+     - a ``SynSnapshot`` request of a kind that the job's descriptor does
+       not enable
    * - 0x23
      - ``ErrRecordOverflow``
      - decoder records exceed the record capacity
@@ -882,8 +931,16 @@ Concurrent events
    * - ``CTRL.ABORT`` and an engine error in the same cycle
      - the engine error is recorded (first error wins, engine sources
        ahead of the host)
-   * - snapshot request against the next job's table load
-     - see Context snapshot
+   * - saved-set read of a job while a snapshot write to the same address
+       has no B response yet
+     - the read waits for the B response (see Saved context sets)
+   * - snapshot write error while a later job runs
+     - charged to the job that took the snapshot, whose completion waits
+       for the response; the running job is not affected
+   * - ``CTRL.ABORT``, an error or a soft reset during a snapshot copy
+     - a copy that has started completes into the snapshot buffer and is
+       written; the soft reset drain discards a set whose bursts are not yet
+       issued
    * - descriptor ring full
      - a ``DESC_TAIL`` write beyond 16 descriptors is ignored
    * - completion ring full

@@ -26,7 +26,7 @@ Units
      - first error of the running job, abort, watchdog
    * - ``slp_ctx``
      - both
-     - two context banks, swap, init load, snapshot
+     - two context banks, swap, init load, snapshot copy
    * - ``slp_bits_dec`` / ``slp_bits_enc``
      - dec / enc
      - emulation-prevention removal and bit window / bit packer and
@@ -54,8 +54,8 @@ Job sequencing
 the ring is ready to run: its descriptor passed its checks, its context bank
 is complete in the idle bank, the tables are valid and ``eng_idle_i`` is high.
 A job that fails before it runs (descriptor check, read error on its
-descriptor, init states or first input data, invalid tables or snapshot)
-never raises ``head_valid_o``. It completes with its error as soon as it is
+descriptor, init states or first input data, or invalid tables) never
+raises ``head_valid_o``. It completes with its error as soon as it is
 the head, and the slice or record data already requested for it is dropped
 with ``slice_drop_o`` or ``rin_drop_o``.
 
@@ -231,12 +231,44 @@ Context store
 same cycle). ``wr_i[0]`` and ``wr_i[1]`` write it at the clock edge, and
 ``wr_i[1]`` wins if both name one context. ``swap_i`` (``job_start``) makes
 the idle bank active. The idle bank is filled by ``init_start_i`` followed by
-32 beats of 16 states (8 states are written per cycle) or by ``snapshot_i``,
-which copies the whole active bank, including writes of that cycle, in one
-cycle. ``idle_state_o`` says what the idle bank holds. ``idle_reserve_i``
-(held by ``slp_job`` while the next job's descriptor names a table init)
-makes a snapshot request a no-op. ``invalidate_i`` (abort) marks a snapshot
-taken by the aborted job as invalid.
+32 beats of 16 states (8 states are written per cycle), from the table
+image's block or from a saved set alike. ``idle_state_o`` says what the idle
+bank holds.
+
+Saved sets
+----------
+
+A snapshot runs from the port through the context store to a write stream
+of ``slp_job``:
+
+* The port carries out ``SynSnapshot`` once every earlier bin is committed.
+  If the kind is not enabled in ``job_cfg`` (``save_en``), it reports
+  ``ErrSnapshotInvalid``. Otherwise it raises ``snap_valid_o`` with
+  ``snap_kind_o`` until ``snap_ready_i``, then carries out no later request
+  while ``snap_busy_i`` is high, and answers ``RspOk``. The port may drop
+  ``snap_valid_o`` before it is taken on ``abort_i`` or ``drain_i``, which is
+  the one exception to the stable-valid rule.
+* ``slp_ctx`` takes a copy (``snap_ready_o``) only when the snapshot write
+  stream can take a whole set and its command (``snap_room_i``). It then
+  reads the active bank 16 states per cycle, one beat of the saved-set
+  layout each, and hands the 32 beats to the stream on consecutive cycles
+  with ``last`` on the final one. ``snap_busy_o`` is high from the cycle after
+  the copy is taken until the last beat is sent. A copy that has started
+  always completes, so the stream never holds part of a set.
+* ``slp_job`` issues the write command (``WrSnap``: the save address of the
+  kind, 512 bytes, the running job's slot) in the cycle the copy is taken.
+  The stream writes each set as two 16-beat bursts with ID 11, and its
+  B responses count toward the job's completion like every data write.
+  ``snap_pending`` is high while any set is buffered or has a burst without
+  its B response.
+* A job with ``INIT_SAVED`` is prepared like a table-image job, except that
+  its 32 init beats come from the init address, and ``slp_job`` issues that
+  read only once no earlier job is running or waiting to end and
+  ``snap_pending`` is low.
+
+The copy takes 32 cycles plus the handshake, 36 cycles from the request
+reaching the head of the port's queue to its response when the buffer is
+free.
 
 Table load
 ----------
@@ -277,6 +309,42 @@ word of the single-port macro. It reads a word once, keeps it in a register,
 and writes it once when column 2k+1 is written or when a request names
 another word or the job ends. A read of a word with a pending write is
 served from the register.
+
+Stall causes
+------------
+
+Each variant drives ``stall_cause`` (``slp_stall_t``), which has exactly one
+bit high in every cycle in which ``job_active`` is high and none otherwise.
+Where several causes hold in one cycle, the first of this list is the one
+shown:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - The cycle is counted here when
+   * - ``issue``
+     - the engine accepts a bin request (a group of one or more bins)
+   * - ``window``
+     - decoder: the engine holds a request because the bit window has too
+       few bits; encoder: the engine holds a request because the packer
+       cannot take its output
+   * - ``forward``
+     - the engine holds a request for a context hazard between groups
+   * - ``memory``
+     - a walk waits for record data (encoder) or for record write buffer
+       room (decoder), or the port waits for the slice write buffer
+   * - ``init``
+     - the engine waits for initial states, its initial offset, a
+       re-initialization after raw bits, or a snapshot copy
+   * - ``walk``
+     - a residual block is queued or being walked but no request is
+       presented
+   * - ``syntax``
+     - no request is queued, or a response waits for the parser
+
+So ``issue`` plus the six stall bits add up to the cycles of the job, which
+the completion record reports in word 7.
 
 Errors and statistics
 ---------------------

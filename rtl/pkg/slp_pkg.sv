@@ -424,7 +424,18 @@ package slp_pkg;
     IdleSnapshot = 2'd3
   } slp_idle_e;
 
-  // error event from a unit
+  // one cause per cycle of a running job, first field lowest priority
+  typedef struct packed {
+    logic syntax;
+    logic walk;
+    logic init;
+    logic memory;
+    logic forward;
+    logic window;
+    logic issue;
+  } slp_stall_t;
+
+    // error event from a unit
   typedef struct packed {
     logic valid;
     slp_err_e code;

@@ -594,7 +594,7 @@ module model_selftest;
     first.items.insert(first.items.size() - 1, snapshot);
     round_trip(enc_model, dec_model, first, "snapshot source");
     second = gen.hevc_job(21);
-    second.init_snapshot = 1;
+    second.init_saved = 1;
     foreach (second.items[i])
       if (second.items[i].req.op == SynSnapshot) second.items[i].req.op = SynUnit;
     round_trip(enc_model, dec_model, second, "snapshot user");
@@ -619,7 +619,7 @@ module model_selftest;
   function automatic slp_job snapshot_user(slp_gen gen, int unsigned tag);
     slp_job job;
     job = gen.hevc_job(tag);
-    job.init_snapshot = 1;
+    job.init_saved = 1;
     foreach (job.items[i]) if (job.items[i].req.op == SynSnapshot) job.items[i].req.op = SynUnit;
     return job;
   endfunction

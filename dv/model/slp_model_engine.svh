@@ -227,7 +227,7 @@ class slp_model;
   // to the next job, unless a table-image job had its initial states read over it.
   function slp_result retire(slp_job job, bit encoder, slp_err_e code = ErrHostAbort,
                              bit bank_loaded = 1);
-    if (bank_loaded && !job.init_snapshot && code != ErrDesc) drop_snapshot(encoder);
+    if (bank_loaded && !job.init_saved && code != ErrDesc) drop_snapshot(encoder);
     return not_run_result(job, code);
   endfunction
 
@@ -254,7 +254,7 @@ class slp_model;
 
     // descriptor and init source; a job refused here leaves the snapshot alone
     err = check_desc(job, encoder, nal.size());
-    if (err == ErrNone && job.init_snapshot && !snapshot_valid(encoder)) err = ErrSnapshotInvalid;
+    if (err == ErrNone && job.init_saved && !snapshot_valid(encoder)) err = ErrSnapshotInvalid;
     if (err != ErrNone) return not_run_result(job, err);
 
     res = new();
@@ -262,7 +262,7 @@ class slp_model;
     coder.keep_trace = keep_trace;
     avc = new();
     hevc = new();
-    coder.ctx = job.init_snapshot ? (encoder ? enc_snapshot : dec_snapshot) : init_bank(
+    coder.ctx = job.init_saved ? (encoder ? enc_snapshot : dec_snapshot) : init_bank(
         job.standard, job.init_type, job.slice_qp
     );
     res.ctx_init = coder.ctx;

@@ -523,7 +523,11 @@ module slp_test_err;
           desc.ctrl.sign_hiding = 1;
         end
         9: desc.ctrl.reserved15 = 1;
-        10: desc.reserved[32*gen().below(9)+gen().below(32)] = 1;
+        10: begin
+          int unsigned bit_index = gen().below(94);
+          if (bit_index < 64) desc.reserved[bit_index] = 1;
+          else desc.save_rsvd[bit_index-64] = 1;
+        end
         11: desc.slice_addr_hi_rsvd[gen().below(24)] = 1;
         12: desc.record_addr_hi_rsvd[gen().below(24)] = 1;
         default: desc.slice_len = 0;
@@ -584,7 +588,7 @@ module slp_test_err;
     tb_top.u_env.start();
     for (int rep = 0; rep < 2; rep++) begin
       script = gen().hevc_job();
-      script.init_snapshot = 1;
+      script.init_saved = 1;
       job = tb_top.u_env.make_job(script);
       check(job.expect_code == ErrSnapshotInvalid && job.expect_not_run,
             "test construction: model runs a snapshot job without a snapshot");

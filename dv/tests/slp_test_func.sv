@@ -613,7 +613,7 @@ module slp_test_func;
     slp_job job;
     job = new(StdHevc, 1, qp);
     job.sign_hiding = 1;
-    job.init_snapshot = from_snapshot;
+    job.init_saved = from_snapshot;
     job.add_begin();
     for (int unsigned c = 0; c < ctus; c++) begin
       if (c != 0) job.add_terminate(TermEndOfSlice, 0);

@@ -573,7 +573,7 @@ module slp_job
   );
 
   `SLP_ASSERT(init_not_at_swap, init_start_o |-> !job_start_o)
-  `SLP_ASSERT(start_needs_bank, job_start_o && !job_cfg_o.init_snapshot |-> $past
+  `SLP_ASSERT(start_needs_bank, job_start_o && !job_cfg_o.init_saved |-> $past
                                 (idle_state_i == IdleTable))
   // a drain may withdraw a beat, the consumer is reset next
   `SLP_ASSERT(slice_hold, slice_valid_o && !slice_ready_i |=> slice_valid_o || drain)

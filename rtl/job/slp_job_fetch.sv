@@ -223,7 +223,7 @@ module slp_job_fetch
               cfg_q.slice_qp <= ctrl.slice_qp;
               cfg_q.field_pic <= ctrl.field_pic;
               cfg_q.sign_hiding <= ctrl.sign_hiding;
-              cfg_q.init_snapshot <= ctrl.init_snapshot;
+              cfg_q.init_saved <= ctrl.init_saved;
               cfg_q.zero_prefix <= ctrl.zero_prefix;
               cfg_q.tag <= ctrl.tag;
               cfg_q.slice_addr <= {word[2][AddrW-33:0], word[1]};
@@ -246,9 +246,9 @@ module slp_job_fetch
           end else begin
             nx_state_q <= NxPrep;
             in_pend_q <= 1'b1;
-            init_pend_q <= !cfg_q.init_snapshot;
-            init_data_pend_q <= !cfg_q.init_snapshot;
-            reserve_q <= !cfg_q.init_snapshot;
+            init_pend_q <= !cfg_q.init_saved;
+            init_data_pend_q <= !cfg_q.init_saved;
+            reserve_q <= !cfg_q.init_saved;
             init_addr_q <= table_base_i + AddrW'({init_index + InitIndexW'(2), 9'b0});
           end
         end
@@ -371,6 +371,6 @@ module slp_job_fetch
               in_cmd_valid_o && !in_cmd_ready_i && !drain_i |=> in_cmd_valid_o || drain_i)
   `SLP_ASSERT(tab_cmd_hold,
               tab_cmd_valid_o && !tab_cmd_ready_i && !drain_i |=> tab_cmd_valid_o || drain_i)
-  `SLP_ASSERT(reserve_for_table_jobs, idle_reserve_o |-> !cfg_q.init_snapshot)
+  `SLP_ASSERT(reserve_for_table_jobs, idle_reserve_o |-> !cfg_q.init_saved)
 
 endmodule

@@ -171,8 +171,8 @@ module slp_job_seq
   assign ring_full = ((cmpl_head_q - cmpl_tail_i) == RingPtrW'(JobRing));
   assign gate = !drain_i && !hold_q && !run_valid_q && !cls_valid_q &&
       (cq_count_q < 2'(QueueDepth)) && !ring_full && !out_cmd_pend_q && nx_valid_i && eng_idle_i;
-  assign snap_bad = nx_cfg_i.init_snapshot && ((idle_state_i != IdleSnapshot) || prev_not_run_q);
-  assign bank_ok = nx_cfg_i.init_snapshot || (idle_state_i == IdleTable);
+  assign snap_bad = nx_cfg_i.init_saved && ((idle_state_i != IdleSnapshot) || prev_not_run_q);
+  assign bank_ok = nx_cfg_i.init_saved || (idle_state_i == IdleTable);
 
   always_comb begin
     if (nx_err_i != ErrNone) begin

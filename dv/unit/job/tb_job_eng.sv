@@ -274,7 +274,7 @@ module tb_job_eng
             wait_o <= plan.wait_always;
 
             // context bank swap
-            if (cfg.init_snapshot) begin
+            if (cfg.init_saved) begin
               if (idle_state != IdleSnapshot) begin
                 fail($sformatf("snapshot job %h started without a snapshot", tag));
               end

@@ -552,7 +552,7 @@ module tb_job_env
     c.slice_qp = j.qp;
     c.field_pic = j.field_pic;
     c.sign_hiding = j.sign_hiding;
-    c.init_snapshot = j.snapshot;
+    c.init_saved = j.snapshot;
     c.zero_prefix = j.zero_prefix;
     c.tag = 16'(j.tag);
     c.slice_addr = j.slice_addr;

@@ -1,9 +1,6 @@
 module slp_arith_ctx_dec
   import slp_pkg::*;
-#(
-    localparam int unsigned QuadW = 4 * LpsW,
-    localparam int unsigned RowW  = 3 * QuadW + 2 * PStateW
-) (
+(
     input  logic                                               clk_i,
     input  logic                                               rst_ni,
     input  logic                                               regular_i,
@@ -16,7 +13,7 @@ module slp_arith_ctx_dec
     input  logic                                               any_i,
     output slp_ctx_rd_t  [          3:0]                       ctx_rd_o,
     input  logic         [          3:0][StateW-1:0]           ctx_state_i,
-    input  logic         [NumPState-1:0][  RowW-1:0]           rows_i,
+    input  slp_ext_row_t [NumPState-1:0]                       rows_i,
     input  logic                                               held_i,
     input  logic                                               commit_i,
     input  logic                                               lps_a_i,
@@ -31,34 +28,20 @@ module slp_arith_ctx_dec
 
   `include "slp_assert.svh"
 
-  // local copy until slp_pkg carries the extended row type
-  typedef logic [3:0][LpsW-1:0] lps_quad_t;
-  typedef struct packed {
-    lps_quad_t lps;
-    lps_quad_t lps_mps;
-    lps_quad_t lps_lps;
-    logic [PStateW-1:0] next_mps;
-    logic [PStateW-1:0] next_lps;
-  } ext_row_t;
-
   typedef struct packed {
     logic [PStateW-1:0] next_mps;
     logic [PStateW-1:0] next_lps;
   } next_pair_t;
 
-  ext_row_t [NumPState-1:0] rows;
-
   // group held for the decode stage: slot A after the summary select, both B slots
   logic [CtxW-1:0] a_ctx_q;
   logic [StateW-1:0] a_state_q;
-  ext_row_t a_row_q;
+  slp_ext_row_t a_row_q;
   logic [1:0][CtxW-1:0] b_ctx_q;
   logic [1:0][StateW-1:0] b_state_q;
   logic [1:0][3:0][LpsW-1:0] b_lps_q;
   next_pair_t [1:0] b_next_q;
   slp_next_e [1:0] mode_q;
-
-  assign rows = rows_i;
 
   // decode side: successors of the held group, per outcome of bin A (0 MPS, 1 LPS)
   logic val_a;
@@ -70,9 +53,9 @@ module slp_arith_ctx_dec
   logic [1:0][PStateW-1:0] b_p;
   logic [1:0] b_val;
   next_pair_t [1:0] b_next;
-  ext_row_t [1:0] one_row;
-  ext_row_t [1:0] b_mps_row;
-  ext_row_t [1:0] b_lps_row;
+  slp_ext_row_t [1:0] one_row;
+  slp_ext_row_t [1:0] b_mps_row;
+  slp_ext_row_t [1:0] b_lps_row;
   logic [1:0][StateW-1:0] b_mps_state;
   logic [1:0][StateW-1:0] b_lps_state;
 
@@ -88,12 +71,12 @@ module slp_arith_ctx_dec
 
     // The successor rows are looked up from registered indices, in parallel with the
     // decisions, so forwarding below is a select and never a lookup after a bin.
-    assign one_row[o] = rows[one_p[o]];
+    assign one_row[o] = rows_i[one_p[o]];
     assign b_p[o] = same[o] ? one_p[o] : b_state_q[val_a^o[0]][PStateW-1:0];
     assign b_val[o] = same[o] ? one_val[o] : b_state_q[val_a^o[0]][StateW-1];
     assign b_next[o] = same[o] ? {one_row[o].next_mps, one_row[o].next_lps} : b_next_q[val_a^o[0]];
-    assign b_mps_row[o] = rows[b_next[o].next_mps];
-    assign b_lps_row[o] = rows[b_next[o].next_lps];
+    assign b_mps_row[o] = rows_i[b_next[o].next_mps];
+    assign b_lps_row[o] = rows_i[b_next[o].next_lps];
     assign b_mps_state[o] = {b_val[o], b_next[o].next_mps};
     assign b_lps_state[o] = {b_val[o] ^ (b_p[o] == '0), b_next[o].next_lps};
 
@@ -106,9 +89,9 @@ module slp_arith_ctx_dec
 
   // new states selected by the decisions
   logic [StateW-1:0] new_a_state;
-  ext_row_t new_a_row;
+  slp_ext_row_t new_a_row;
   logic [StateW-1:0] new_b_state;
-  ext_row_t new_b_row;
+  slp_ext_row_t new_b_row;
   logic b_write;
   logic [CtxW-1:0] b_addr;
 
@@ -133,7 +116,7 @@ module slp_arith_ctx_dec
   // context side: read the store, look up rows, forward the held group's writes
   logic [3:0][CtxW-1:0] addr;
   logic [3:0][StateW-1:0] fwd_state;
-  ext_row_t [3:0] fwd_row;
+  slp_ext_row_t [3:0] fwd_row;
   logic summary;
   logic [1:0] pick_b;
 
@@ -143,10 +126,10 @@ module slp_arith_ctx_dec
     logic hit_a;
     logic [1:0] hit_b_ctx;
     logic hit_b;
-    ext_row_t store_row;
+    slp_ext_row_t store_row;
 
     assign ctx_rd_o[k] = '{valid: regular_i, addr: addr[k]};
-    assign store_row = rows[ctx_state_i[k][PStateW-1:0]];
+    assign store_row = rows_i[ctx_state_i[k][PStateW-1:0]];
     // A load only happens when the held group completes, so the hit needs no
     // issue condition of its own and stays off the window and error paths.
     assign hit_a = held_i && (addr[k] == a_ctx_q);

@@ -35,8 +35,6 @@ module slp_arith_dec
 
   `include "slp_assert.svh"
 
-  localparam int unsigned QuadW = 4 * LpsW;
-  localparam int unsigned RowW = 3 * QuadW + 2 * PStateW;
   localparam int unsigned ViewW = 24;
   localparam int unsigned PairViewW = 16;
   localparam int unsigned InitBits = RangeW;
@@ -51,7 +49,7 @@ module slp_arith_dec
   } mode_e;
 
   // extended rows
-  logic [NumPState-1:0][RowW-1:0] rows;
+  slp_ext_row_t [NumPState-1:0] rows;
 
   slp_arith_rows u_rows (
       .clk_i         (clk_i),

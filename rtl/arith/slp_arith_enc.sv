@@ -35,17 +35,7 @@ module slp_arith_enc
   localparam int unsigned QueueDepth = 2;
   localparam logic [RangeW-1:0] InitRange = 9'd510;
 
-  // local copy until slp_pkg carries the extended row type
-  typedef logic [3:0][LpsW-1:0] lps_quad_t;
-  typedef struct packed {
-    lps_quad_t lps;
-    lps_quad_t lps_mps;
-    lps_quad_t lps_lps;
-    logic [PStateW-1:0] next_mps;
-    logic [PStateW-1:0] next_lps;
-  } ext_row_t;
-
-  ext_row_t [NumPState-1:0] rows;
+  slp_ext_row_t [NumPState-1:0] rows;
 
   slp_arith_rows u_rows (
       .clk_i         (clk_i),
@@ -101,8 +91,8 @@ module slp_arith_enc
   logic grp_valid_q;
   slp_enc_bin_t grp_q;
   logic [1:0][StateW-1:0] grp_state_q;
-  ext_row_t grp_row_a_q;
-  lps_quad_t grp_lps_b_q;
+  slp_ext_row_t grp_row_a_q;
+  slp_lps_quad_t grp_lps_b_q;
   logic [1:0][PStateW-1:0] grp_next_b_q;
 
   logic grp_regular;
@@ -126,7 +116,7 @@ module slp_arith_enc
   logic val_b;
   logic [PStateW-1:0] p_b;
   logic [1:0][PStateW-1:0] next_b;
-  lps_quad_t lps_b_range;
+  slp_lps_quad_t lps_b_range;
   logic lps_b;
   logic [StateW-1:0] new_b;
   logic [StateW-1:0] new_first;
@@ -169,7 +159,7 @@ module slp_arith_enc
 
   assign unused_states = ^ctx_state_i[3:2];
   logic [1:0][StateW-1:0] fwd_state;
-  ext_row_t [1:0] fwd_row;
+  slp_ext_row_t [1:0] fwd_row;
 
   for (genvar k = 0; k < 2; k++) begin : g_slot
     logic hit_first;

@@ -1,31 +1,18 @@
 module slp_arith_rows
   import slp_pkg::*;
-#(
-    localparam int unsigned QuadW = 4 * LpsW,
-    localparam int unsigned RowW  = 3 * QuadW + 2 * PStateW
-) (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   tbl_load_i,
-    input  slp_rd_beat_t                           tbl_beat_i,
-    input  logic                                   tbl_valid_i,
-    output logic                                   tbl_ready_o,
-    output logic                                   tables_valid_o,
-    output logic                                   tbl_busy_o,
-    output logic         [NumPState-1:0][RowW-1:0] rows_o
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         tbl_load_i,
+    input  slp_rd_beat_t                 tbl_beat_i,
+    input  logic                         tbl_valid_i,
+    output logic                         tbl_ready_o,
+    output logic                         tables_valid_o,
+    output logic                         tbl_busy_o,
+    output slp_ext_row_t [NumPState-1:0] rows_o
 );
 
   `include "slp_assert.svh"
-
-  // local copy until slp_pkg carries the extended row type
-  typedef logic [3:0][LpsW-1:0] lps_quad_t;
-  typedef struct packed {
-    lps_quad_t lps;
-    lps_quad_t lps_mps;
-    lps_quad_t lps_lps;
-    logic [PStateW-1:0] next_mps;
-    logic [PStateW-1:0] next_lps;
-  } ext_row_t;
 
   localparam int unsigned MpsBeat = MpsTransOffset / BeatBytes;
   localparam int unsigned LpsTransBeat = LpsTransOffset / BeatBytes;
@@ -44,7 +31,7 @@ module slp_arith_rows
   logic bad_q;
   logic valid_q;
   logic [BuildW-1:0] build_q;
-  ext_row_t [NumPState-1:0] rows_q;
+  slp_ext_row_t [NumPState-1:0] rows_q;
 
   logic take;
   logic used_beat;
@@ -52,7 +39,7 @@ module slp_arith_rows
   logic [PStateW-1:0] build_row;
   logic build_lps_pass;
   logic [PStateW-1:0] build_index;
-  lps_quad_t build_value;
+  slp_lps_quad_t build_value;
 
   assign tbl_ready_o = (state_q == TblLoad) && !tbl_load_i;
   assign take = tbl_valid_i && tbl_ready_o;

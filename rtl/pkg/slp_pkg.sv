@@ -24,6 +24,17 @@ package slp_pkg;
   localparam int unsigned InitStatesPerCycle = 8;
   localparam int unsigned StatesPerBeat = BeatBytes;
 
+  // extended table row: a state's LPS ranges, those of both successors, and the successors
+  typedef logic [3:0][LpsW-1:0] slp_lps_quad_t;
+
+  typedef struct packed {
+    slp_lps_quad_t lps;
+    slp_lps_quad_t lps_mps;
+    slp_lps_quad_t lps_lps;
+    logic [PStateW-1:0] next_mps;
+    logic [PStateW-1:0] next_lps;
+  } slp_ext_row_t;
+
   // jobs
   localparam int unsigned JobRing = 16;
   localparam int unsigned RingPtrW = 5;

@@ -7,5 +7,3 @@ lint_off -rule SYNCASYNCNET
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/slp_cabac_*.sv"
 // stall causes leave the engine only for the testbench's throughput probe
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/slp_cabac_*.sv" -match "*stall_*"
-// the snapshot kind field is served by the port once saved sets reach the engine
-lint_off -rule UNUSEDSIGNAL -file "*rtl/arith/slp_port_*.sv" -match "*in_req*"

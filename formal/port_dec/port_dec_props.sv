@@ -11,6 +11,7 @@ module port_dec_props
     input logic head_valid_i,
     input logic [JobTagW-1:0] head_tag_i,
     input logic job_start_i,
+    input logic job_active_i,
     input slp_job_cfg_t job_cfg_i,
     input logic abort_i,
     input logic unit_ready_i,
@@ -30,7 +31,10 @@ module port_dec_props
     input logic avc_bin_req_valid_i,
     input slp_bin_req_t hevc_bin_req_i,
     input logic hevc_bin_req_valid_i,
-    input logic eng_idle_i
+    input logic eng_idle_i,
+    input logic mem_wait_i,
+    input logic eng_window_i,
+    input logic eng_init_i
 );
 
   // owed responses never exceed the input queue, reorder buffer and response register
@@ -61,6 +65,10 @@ module port_dec_props
   logic bin_req_valid;
   logic avc_bin_req_ready;
   logic hevc_bin_req_ready;
+  slp_stall_t stall_cause;
+  logic [6:0] stall_bits;
+
+  assign stall_bits = stall_cause;
 
   slp_port_dec u_port (
       .clk_i               (clk_i),
@@ -77,6 +85,7 @@ module port_dec_props
       .head_tag_i          (head_tag_i),
       .begin_o             (begin_job),
       .job_start_i         (job_start_i),
+      .job_active_i        (job_active_i),
       .job_cfg_i           (job_cfg_i),
       .abort_i             (abort_i),
       .job_end_o           (job_end),
@@ -111,7 +120,11 @@ module port_dec_props
       .hevc_bin_req_i      (hevc_bin_req_i),
       .hevc_bin_req_valid_i(hevc_bin_req_valid_i),
       .hevc_bin_req_ready_o(hevc_bin_req_ready),
-      .eng_idle_i          (eng_idle_i)
+      .eng_idle_i          (eng_idle_i),
+      .mem_wait_i          (mem_wait_i),
+      .eng_window_i        (eng_window_i),
+      .eng_init_i          (eng_init_i),
+      .stall_cause_o       (stall_cause)
   );
 
   // handshakes seen at the ports
@@ -213,7 +226,7 @@ module port_dec_props
 
 `ifdef EXCLUDE_START_DRAIN
       // no soft reset while the begin handshake is in flight
-      if (u_port.state_q == PortStarting) begin
+      if (u_port.u_front.state_q == PortStarting) begin
         assume (!drain_i);
       end
 `endif
@@ -260,21 +273,22 @@ module port_dec_props
   slp_syn_req_t in_entry;
   slp_syn_op_e in_op;
 
-  assign in_entry = u_port.u_in_fifo.mem_q[1'(u_port.u_in_fifo.rd_ptr_q + in_pos)];
+  assign in_entry =
+      u_port.u_front.u_in_fifo.mem_q[1'(u_port.u_front.u_in_fifo.rd_ptr_q + in_pos)];
   assign in_op = in_entry.op;
 
-  assign out_count = 4'(u_port.out_valid_q);
-  assign starting = 4'(u_port.state_q == PortStarting);
+  assign out_count = 4'(u_port.u_front.out_valid_q);
+  assign starting = 4'(u_port.u_front.state_q == PortStarting);
   assign watch_pos = watch_index_i - rsp_count_q;
   assign rob_pos = watch_pos - out_count;
-  assign in_pos = rob_pos - u_port.rob_count_q - starting;
+  assign in_pos = rob_pos - u_port.u_front.rob_count_q - starting;
 
   always_comb begin
     if (watch_pos < out_count) begin
-      watch_place_op = u_port.out_q.op;
-    end else if (rob_pos < u_port.rob_count_q) begin
-      watch_place_op = u_port.rob_q[3'(u_port.rob_rd_q + rob_pos)].op;
-    end else if (rob_pos < 4'(u_port.rob_count_q + starting)) begin
+      watch_place_op = u_port.u_front.out_q.op;
+    end else if (rob_pos < u_port.u_front.rob_count_q) begin
+      watch_place_op = u_port.u_front.rob_q[3'(u_port.u_front.rob_rd_q + rob_pos)].op;
+    end else if (rob_pos < 4'(u_port.u_front.rob_count_q + starting)) begin
       watch_place_op = SynBegin;
     end else begin
       watch_place_op = in_op;
@@ -309,19 +323,28 @@ module port_dec_props
         assert (bin_req == (avc_take ? avc_bin_req_i : hevc_bin_req_i));
       end
 
-      // auxiliary invariants: queue pointers and counts
-      assert (u_port.rob_count_q <= 4'd8);
-      assert (u_port.rob_wr_q == 3'(u_port.rob_rd_q + u_port.rob_count_q));
-      assert (u_port.u_in_fifo.count_q <= 2'd2);
-      assert (u_port.u_in_fifo.wr_ptr_q ==
-              1'(u_port.u_in_fifo.rd_ptr_q + u_port.u_in_fifo.count_q));
-      assert (owed == 4'(out_count + u_port.rob_count_q + starting + u_port.u_in_fifo.count_q));
-      if (u_port.state_q == PortStarting) begin
-        assert (u_port.rob_count_q <= 4'd7);
+      // one stall cause per cycle of a job, none outside
+      if (job_active_i) begin
+        assert (stall_cause != '0);
+        assert ((stall_bits & (stall_bits - 7'd1)) == '0);
+      end else begin
+        assert (stall_cause == '0);
       end
-      assert (u_port.state_q <= PortFailed);
-      if (u_port.rem_valid_q) begin
-        assert (u_port.resid_open_q == '0);
+
+      // auxiliary invariants: queue pointers and counts
+      assert (u_port.u_front.rob_count_q <= 4'd8);
+      assert (u_port.u_front.rob_wr_q == 3'(u_port.u_front.rob_rd_q + u_port.u_front.rob_count_q));
+      assert (u_port.u_front.u_in_fifo.count_q <= 2'd2);
+      assert (u_port.u_front.u_in_fifo.wr_ptr_q ==
+              1'(u_port.u_front.u_in_fifo.rd_ptr_q + u_port.u_front.u_in_fifo.count_q));
+      assert (owed == 4'(out_count + u_port.u_front.rob_count_q + starting +
+                         u_port.u_front.u_in_fifo.count_q));
+      if (u_port.u_front.state_q == PortStarting) begin
+        assert (u_port.u_front.rob_count_q <= 4'd7);
+      end
+      assert (u_port.u_front.state_q <= PortFailed);
+      if (u_port.u_front.rem_valid_q) begin
+        assert (u_port.u_front.resid_open_q == '0);
       end
 
       // auxiliary invariants: where the watched request waits
@@ -332,7 +355,7 @@ module port_dec_props
 
       // auxiliary invariants: a drain held since reset leaves the port without a job
       if (!drain_low_seen_q) begin
-        assert (u_port.state_q == PortIdle && u_port.outstanding_q == '0);
+        assert (u_port.u_front.state_q == PortIdle && u_port.outstanding_q == '0);
       end
 
       // auxiliary invariants: engine ownership

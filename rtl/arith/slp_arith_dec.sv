@@ -25,7 +25,7 @@ module slp_arith_dec
     output logic [TakeW-1:0] win_take_o,
     input logic [2:0] win_bitpos_i,
     output logic stall_window_o,
-    output logic stall_forward_o,
+    output logic stall_init_o,
     output slp_err_ev_t err_o,
     output logic [31:0] regular_bins_o,
     output logic [31:0] bypass_bins_o,
@@ -469,7 +469,8 @@ module slp_arith_dec
   assign bypass_bins_o = bypass_q;
   assign term_bins_o = term_q;
   assign stall_window_o = grp_valid_q && (mode_q == ModeRun) && !range_bad && !enough;
-  assign stall_forward_o = 1'b0;
+  assign stall_init_o = (mode_q == ModeInit) ||
+      (grp_valid_q && exec && (grp_kind_q == BinRaw) && grp_raw_reinit_q);
   assign idle_o = !grp_valid_q && !res_valid_q && !err_q.valid && (used_q == '0) &&
       (mode_q != ModeInit);
 

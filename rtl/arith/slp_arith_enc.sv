@@ -21,6 +21,7 @@ module slp_arith_enc
     output logic pack_valid_o,
     input logic pack_ready_i,
     output logic stall_run_o,
+    output logic stall_window_o,
     output slp_err_ev_t err_o,
     output logic [31:0] regular_bins_o,
     output logic [31:0] bypass_bins_o,
@@ -319,6 +320,9 @@ module slp_arith_enc
   assign term_bins_o = term_q;
   assign err_o = '{valid: 1'b0, code: ErrNone};
   assign idle_o = !head_valid && !grp_valid_q && out_idle;
+
+  // the queue fills only while the code stage waits for the packer, so a full queue counts too
+  assign stall_window_o = awake_q && !flush && (!queue_ready || (grp_valid_q && !out_ready));
 
   `SLP_ASSERT(bin_req_hold, req_valid_i && !req_ready_o && !abort_i |=> req_valid_i || abort_i)
   `SLP_ASSERT(bin_req_stable, req_valid_i && !req_ready_o && !abort_i |=> $stable(req_i) || abort_i)

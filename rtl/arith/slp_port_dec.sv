@@ -15,6 +15,7 @@ module slp_port_dec
     input logic [JobTagW-1:0] head_tag_i,
     output logic begin_o,
     input logic job_start_i,
+    input logic job_active_i,
     input slp_job_cfg_t job_cfg_i,
     input logic abort_i,
     output logic job_end_o,
@@ -49,199 +50,155 @@ module slp_port_dec
     input slp_bin_req_t hevc_bin_req_i,
     input logic hevc_bin_req_valid_i,
     output logic hevc_bin_req_ready_o,
-    input logic eng_idle_i
+    input logic eng_idle_i,
+    input logic mem_wait_i,
+    input logic eng_window_i,
+    input logic eng_init_i,
+    output slp_stall_t stall_cause_o
+
 );
 
   `include "slp_assert.svh"
 
-  localparam int unsigned InDepth = 2;
   localparam int unsigned RobDepth = 8;
   localparam int unsigned RobW = $clog2(RobDepth);
   localparam int unsigned RobCountW = $clog2(RobDepth + 1);
-  localparam int unsigned ResidDepth = 4;
   localparam int unsigned OutstandingW = 6;
 
-  typedef enum logic [2:0] {
-    JobIdle,
-    JobStarting,
-    JobRunning,
-    JobEnding,
-    JobFailed
-  } job_state_e;
+  // what a result needs of its own request, beside the reorder buffer entry
+  typedef struct packed {
+    slp_term_e  term;
+    logic [1:0] group;
+    logic [1:0] group_last;
+  } own_info_t;
 
-  // one owed response, completed in place and retired in request order
   typedef struct packed {
     slp_syn_op_e op;
     logic done;
     slp_rsp_status_e status;
     logic [15:0] value;
-    logic cbf;
-    logic [SbCountW-1:0] sb_count;
+    slp_term_e term;
     logic [1:0] group;
     logic [1:0] group_last;
-    slp_term_e term;
-  } rob_entry_t;
+  } own_entry_t;
 
-  // outputs that this unit leaves open
-  logic [$clog2(InDepth+1)-1:0] unused_in_count;
-  logic unused_res_idx_ready;
-  logic [RobCountW-1:0] unused_res_idx_count;
-  logic unused_done_idx_ready;
-  logic [RobCountW-1:0] unused_done_idx_count;
-  logic unused_inputs;
-
-  // request input, closed until the first cycle after reset and during a drain
-  logic in_valid;
-  logic in_pop;
   slp_syn_req_t in_req;
-  logic in_ready;
-  logic open_q;
-  logic req_open;
-
-  slp_fifo #(
-      .Width($bits(slp_syn_req_t)),
-      .Depth(InDepth)
-  ) u_in_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(syn_req_valid_i && req_open),
-      .push_ready_o(in_ready),
-      .push_data_i (syn_req_i),
-      .pop_valid_o (in_valid),
-      .pop_ready_i (in_pop),
-      .pop_data_o  (in_req),
-      .count_o     (unused_in_count)
-  );
-
-  assign req_open = open_q && !drain_i;
-  assign syn_req_ready_o = in_ready && req_open;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_q <= 1'b0;
-    end else begin
-      open_q <= 1'b1;
-    end
-  end
-
-  // state
-  job_state_e state_q;
-  job_state_e state_d;
-  logic abort_seen_q;
-  logic term_wait_q;
-  logic term_wait_d;
-  logic unit_seen_q;
-  logic begin_q;
-  logic begin_d;
-  logic job_end_q;
-  logic job_end_d;
-  logic trail_q;
-  logic trail_d;
-  logic snapshot_d;
-  slp_err_ev_t err_q;
-  slp_err_ev_t err_d;
-  logic [RobW-1:0] end_idx_q;
-  logic [RobW-1:0] end_idx_d;
-  logic [15:0] blocks_q;
-
-  // remaining bypass groups of a request already taken from the input
-  logic rem_valid_q;
-  logic rem_valid_d;
-  logic [4:0] rem_count_q;
-  logic [4:0] rem_count_d;
+  logic running;
+  logic kill;
+  logic rem_valid;
+  logic [4:0] group_count;
+  logic own_issue;
+  logic own_new;
+  logic own_accept;
+  logic walk_accept;
+  logic [RobW-1:0] rob_wr;
+  slp_syn_op_e upd_op;
+  logic [15:0] upd_value;
+  slp_bin_req_t own_req;
 
   // engine ownership: results return in order, so only one requester has results in flight
   logic owner_walk_q;
   logic [OutstandingW-1:0] outstanding_q;
-  logic [ResidDepth:0] resid_open_q;
+  logic term_wait_q;
+  logic trail_q;
+  logic trail_d;
+  own_info_t own_q[RobDepth];
+  own_entry_t entry;
+  slp_err_ev_t fail;
 
-  // reorder buffer
-  rob_entry_t rob_q[RobDepth];
-  rob_entry_t rob_d[RobDepth];
-  logic [RobW-1:0] rob_wr_q;
-  logic [RobW-1:0] rob_rd_q;
-  logic [RobCountW-1:0] rob_count_q;
-  logic rob_push;
-  rob_entry_t rob_push_entry;
-  logic rob_pop;
-  logic rob_free;
-
-  // response output
-  logic out_valid_q;
-  slp_syn_rsp_t out_q;
-
-  // control
-  logic kill;
-  logic own_issue;
-  logic own_accept;
-  logic walk_grant;
-  logic walk_accept;
+  // results of own requests
   logic own_result;
-  logic walk_done;
-  logic walk_done_cbf;
-  logic [SbCountW-1:0] walk_done_sb_count;
-  logic is_hevc;
-  logic req_bad;
-  logic bin_op;
-  logic [4:0] group_count;
-  logic [4:0] bin_total;
-  slp_bin_req_t own_req;
-
-  // result and residual index queues
-  logic res_idx_push;
   logic res_idx_valid;
   logic res_idx_pop;
   logic [RobW-1:0] res_idx;
-  logic done_idx_push;
-  logic done_idx_valid;
-  logic [RobW-1:0] done_idx;
-  logic resid_push;
-  logic resid_valid;
-  logic resid_ready;
-  logic resid_pop;
-  logic resid_room;
-  logic [$clog2(ResidDepth+1)-1:0] resid_count;
+  logic unused_res_idx_ready;
+  logic [RobCountW-1:0] unused_res_idx_count;
+  logic unused_req;
 
-  assign is_hevc = (job_cfg_i.standard == StdHevc);
-  assign rob_free = (rob_count_q != RobCountW'(RobDepth));
+  slp_port_front #(
+      .BinReqW($bits(slp_bin_req_t))
+  ) u_front (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .syn_req_valid_i     (syn_req_valid_i),
+      .syn_req_ready_o     (syn_req_ready_o),
+      .syn_req_i           (syn_req_i),
+      .syn_rsp_valid_o     (syn_rsp_valid_o),
+      .syn_rsp_ready_i     (syn_rsp_ready_i),
+      .syn_rsp_o           (syn_rsp_o),
+      .drain_i             (drain_i),
+      .idle_o              (idle_o),
+      .head_valid_i        (head_valid_i),
+      .head_tag_i          (head_tag_i),
+      .begin_o             (begin_o),
+      .job_start_i         (job_start_i),
+      .job_active_i        (job_active_i),
+      .job_cfg_i           (job_cfg_i),
+      .abort_i             (abort_i),
+      .job_end_o           (job_end_o),
+      .err_o               (err_o),
+      .blocks_o            (blocks_o),
+      .wait_o              (wait_o),
+      .unit_o              (unit_o),
+      .unit_valid_o        (unit_valid_o),
+      .unit_ready_i        (unit_ready_i),
+      .snapshot_o          (snapshot_o),
+      .resid_o             (resid_o),
+      .avc_resid_valid_o   (avc_resid_valid_o),
+      .avc_resid_ready_i   (avc_resid_ready_i),
+      .hevc_resid_valid_o  (hevc_resid_valid_o),
+      .hevc_resid_ready_i  (hevc_resid_ready_i),
+      .avc_done_valid_i    (avc_done_valid_i),
+      .avc_done_cbf_i      (avc_done_cbf_i),
+      .avc_done_sb_count_i (avc_done_sb_count_i),
+      .hevc_done_valid_i   (hevc_done_valid_i),
+      .hevc_done_cbf_i     (hevc_done_cbf_i),
+      .hevc_done_sb_count_i(hevc_done_sb_count_i),
+      .bin_req_o           (bin_req_o),
+      .bin_req_valid_o     (bin_req_valid_o),
+      .bin_req_ready_i     (bin_req_ready_i),
+      .avc_bin_req_i       (avc_bin_req_i),
+      .avc_bin_req_valid_i (avc_bin_req_valid_i),
+      .avc_bin_req_ready_o (avc_bin_req_ready_o),
+      .hevc_bin_req_i      (hevc_bin_req_i),
+      .hevc_bin_req_valid_i(hevc_bin_req_valid_i),
+      .hevc_bin_req_ready_o(hevc_bin_req_ready_o),
+      .eng_idle_i          (eng_idle_i),
+      .mem_wait_i          (mem_wait_i),
+      .eng_window_i        (eng_window_i),
+      .eng_init_i          (eng_init_i),
+      .stall_cause_o       (stall_cause_o),
+      .req_o               (in_req),
+      .running_o           (running),
+      .kill_o              (kill),
+      .rem_valid_o         (rem_valid),
+      .group_count_o       (group_count),
+      .own_ok_i            (!owner_walk_q || outstanding_q == '0),
+      .own_req_i           (own_req),
+      .own_issue_o         (own_issue),
+      .own_new_o           (own_new),
+      .issue_done_i        (1'b0),
+      .issue_value_i       (16'd0),
+      .hold_i              (term_wait_q),
+      .bad_value_i         (1'b0),
+      .settled_i           (outstanding_q == '0),
+      .walk_ok_i           (owner_walk_q || outstanding_q == '0),
+      .walk_accept_o       (walk_accept),
+      .rob_wr_o            (rob_wr),
+      .upd_valid_i         (own_result),
+      .upd_idx_i           (res_idx),
+      .upd_done_i          (entry.done),
+      .upd_status_i        (entry.status),
+      .upd_value_i         (entry.value),
+      .upd_op_o            (upd_op),
+      .upd_value_o         (upd_value),
+      .end_valid_i         (trail_d),
+      .end_idx_i           (res_idx),
+      .finish_i            (trail_done_i),
+      .fail_i              (fail)
+  );
 
-  // abort, own error or drain ends every owed response of the job
-  assign kill = drain_i ||
-      (abort_i && (state_q == JobRunning || state_q == JobEnding ||
-                   (state_q == JobFailed && !abort_seen_q))) ||
-      (err_d.valid && state_q == JobRunning);
-
-  // request checks
-  always_comb begin
-    req_bad = 1'b0;
-    if (in_req.op > SynAbort) begin
-      req_bad = 1'b1;
-    end else if (in_req.op == SynResidual) begin
-      if (is_hevc) begin
-        req_bad = (in_req.resid.log2_size < 3'd2) || (in_req.resid.log2_size > 3'd5) ||
-            (in_req.resid.c_idx == 2'd3) || (in_req.resid.scan_idx == 2'd3);
-      end else begin
-        req_bad = (in_req.resid.cat > 3'd4) || !unit_seen_q;
-        if (in_req.resid.cat >= 3'd3) begin
-          req_bad = req_bad || (in_req.resid.c_idx == 2'd0) || (in_req.resid.c_idx == 2'd3);
-        end
-        if (in_req.resid.cat == 3'd4) begin
-          req_bad = req_bad || (in_req.resid.blk_idx > 4'd3);
-        end
-      end
-    end else if (in_req.op == SynBypass) begin
-      req_bad = (in_req.count == 5'd0) || (in_req.count > 5'd16);
-    end else if (in_req.op == SynRaw) begin
-      req_bad = (in_req.count > 5'd16);
-    end else if (in_req.op == SynTerminate) begin
-      req_bad = !(in_req.term inside {TermEndOfSlice, TermPcm, TermMustEnd});
-    end
-  end
-
-  assign bin_op = in_req.op inside {SynRegular, SynBypass, SynTerminate, SynRaw};
-  assign bin_total = (in_req.op == SynBypass) ? in_req.count : 5'd1;
-  assign group_count = rem_valid_q ? rem_count_q : bin_total;
+  assign own_accept = own_issue && bin_req_ready_i;
 
   // own bin request
   always_comb begin
@@ -259,7 +216,7 @@ module slp_port_dec
     for (int p = 0; p < 16; p++) begin
       own_req.commit[p] = own_req.count;
     end
-    if (rem_valid_q) begin
+    if (rem_valid) begin
       own_req.kind = BinBypass;
     end else begin
       case (in_req.op)
@@ -271,174 +228,23 @@ module slp_port_dec
     end
   end
 
-  // issue stage
+  assign own_result = bin_res_valid_i && !owner_walk_q && (outstanding_q != '0) && running &&
+      !drain_i && res_idx_valid;
+
+  // result of the oldest own request
   always_comb begin
-    state_d = state_q;
-    term_wait_d = term_wait_q;
-    begin_d = 1'b0;
-    snapshot_d = 1'b0;
-    err_d = '0;
-    in_pop = 1'b0;
-    rob_push = 1'b0;
-    rob_push_entry = '0;
-    rob_push_entry.op = in_req.op;
-    rob_push_entry.done = 1'b1;
-    rob_push_entry.status = RspAborted;
-    rob_push_entry.term = in_req.term;
-    rem_valid_d = rem_valid_q;
-    rem_count_d = rem_count_q;
-    own_issue = 1'b0;
-    res_idx_push = 1'b0;
-    done_idx_push = 1'b0;
-    resid_push = 1'b0;
-    unit_valid_o = 1'b0;
-
-    if (state_q == JobStarting) begin
-      // the begin is owed from its pop, so it takes the reorder buffer ahead of any request
-      // still queued; a drain answers it at once because job_start_i may never come
-      if (job_start_i || drain_i) begin
-        state_d = JobRunning;
-        rob_push = 1'b1;
-        rob_push_entry = '0;
-        rob_push_entry.op = SynBegin;
-        rob_push_entry.done = 1'b1;
-        rob_push_entry.status = drain_i ? RspAborted : RspOk;
-      end
-    end else if (drain_i) begin
-      rem_valid_d = 1'b0;
-      if (in_valid && rob_free) begin
-        in_pop   = 1'b1;
-        rob_push = 1'b1;
-      end
-    end else if (rem_valid_q) begin
-      // later bypass groups of the request in flight
-      own_issue = (state_q == JobRunning) && (!owner_walk_q || outstanding_q == '0);
-      if (own_issue && bin_req_ready_i) begin
-        rem_count_d = rem_count_q - 5'(own_req.count);
-        rem_valid_d = (rem_count_q > 5'd4);
-      end
-    end else if (in_valid) begin
-      unique case (state_q)
-        JobIdle: begin
-          if (in_req.op == SynBegin) begin
-            if (head_valid_i && rob_free && !job_end_q) begin
-              in_pop = 1'b1;
-              if (head_tag_i == in_req.tag) begin
-                begin_d = 1'b1;
-                state_d = JobStarting;
-              end else begin
-                rob_push = 1'b1;
-              end
-            end
-          end else if (rob_free) begin
-            in_pop   = 1'b1;
-            rob_push = 1'b1;
-          end
-        end
-
-        JobRunning: begin
-          if (term_wait_q) begin
-          end else if (in_req.op == SynBegin) begin
-            // a begin inside a running job fails that job, then starts as usual
-            err_d = '{valid: 1'b1, code: ErrRequest};
-          end else if (in_req.op == SynAbort) begin
-            if (rob_free) begin
-              in_pop = 1'b1;
-              rob_push = 1'b1;
-              err_d = '{valid: 1'b1, code: ErrParserAbort};
-            end
-          end else if (req_bad) begin
-            // wait for the residual queue to empty so the block count names this request
-            if (rob_free && (in_req.op != SynResidual || !resid_valid)) begin
-              in_pop = 1'b1;
-              rob_push = 1'b1;
-              err_d = '{valid: 1'b1, code: ErrRequest};
-            end
-          end else if (bin_op) begin
-            own_issue = rob_free && (resid_open_q == '0) && (!owner_walk_q || outstanding_q == '0);
-            if (own_issue && bin_req_ready_i) begin
-              in_pop = 1'b1;
-              rob_push = 1'b1;
-              rob_push_entry.done = 1'b0;
-              rob_push_entry.status = RspOk;
-              rob_push_entry.group_last = 2'((bin_total - 5'd1) >> 2);
-              res_idx_push = 1'b1;
-              rem_valid_d = (bin_total > 5'd4);
-              rem_count_d = bin_total - 5'd4;
-              term_wait_d = (in_req.op == SynTerminate) && (in_req.term != TermPcm);
-            end
-          end else if (in_req.op == SynUnit) begin
-            if (is_hevc) begin
-              if (rob_free) begin
-                in_pop = 1'b1;
-                rob_push = 1'b1;
-                rob_push_entry.status = RspOk;
-              end
-            end else begin
-              unit_valid_o = rob_free && !resid_valid;
-              if (unit_valid_o && unit_ready_i) begin
-                in_pop = 1'b1;
-                rob_push = 1'b1;
-                rob_push_entry.status = RspOk;
-              end
-            end
-          end else if (in_req.op == SynResidual) begin
-            if (rob_free && resid_room) begin
-              in_pop = 1'b1;
-              rob_push = 1'b1;
-              rob_push_entry.done = 1'b0;
-              rob_push_entry.status = RspOk;
-              done_idx_push = 1'b1;
-              resid_push = 1'b1;
-            end
-          end else begin
-            // snapshot, after every earlier bin
-            if (rob_free && resid_open_q == '0 && outstanding_q == '0) begin
-              in_pop = 1'b1;
-              rob_push = 1'b1;
-              rob_push_entry.status = RspOk;
-              snapshot_d = 1'b1;
-            end
-          end
-        end
-
-        default: begin
-          // ending or failed: the job takes no more work, and a begin waits for its end
-          if (in_req.op != SynBegin && rob_free) begin
-            in_pop   = 1'b1;
-            rob_push = 1'b1;
-          end
-        end
-      endcase
-    end
-
-    if (err_d.valid) begin
-      state_d = JobFailed;
-    end
-  end
-
-  assign own_accept = own_issue && bin_req_ready_i;
-
-  // results of own requests
-  assign own_result = bin_res_valid_i && !owner_walk_q && (outstanding_q != '0) &&
-      (state_q == JobRunning) && !drain_i && res_idx_valid;
-
-  // reorder buffer update
-  always_comb begin
-    rob_entry_t entry;
     logic [3:0] mask;
     logic [3:0] res_bins;
 
-    for (int i = 0; i < RobDepth; i++) begin
-      rob_d[i] = rob_q[i];
-    end
-    res_idx_pop = 1'b0;
+    entry.op = upd_op;
+    entry.done = 1'b0;
+    entry.status = RspOk;
+    entry.value = upd_value;
+    entry.term = own_q[res_idx].term;
+    entry.group = own_q[res_idx].group;
+    entry.group_last = own_q[res_idx].group_last;
     trail_d = 1'b0;
-    end_idx_d = end_idx_q;
-    job_end_d = 1'b0;
-
-    // bin results
-    entry = rob_q[res_idx];
+    fail = '0;
     mask = 4'((5'd1 << bin_res_i.count) - 5'd1);
     res_bins = bin_res_i.value[3:0] & mask;
     if (own_result) begin
@@ -454,9 +260,9 @@ module slp_port_dec
           if (entry.term != TermPcm && bin_res_i.value[0]) begin
             entry.done = 1'b0;
             trail_d = 1'b1;
-            end_idx_d = res_idx;
           end else if (entry.term == TermMustEnd) begin
             entry.status = RspAborted;
+            fail = '{valid: 1'b1, code: ErrTermValue};
           end
         end
         SynRaw: begin
@@ -468,90 +274,11 @@ module slp_port_dec
           entry.done  = 1'b1;
         end
       endcase
-      rob_d[res_idx] = entry;
-      res_idx_pop = entry.done || trail_d;
     end
-
-    // residual blocks done
-    if (walk_done && done_idx_valid && state_q == JobRunning && !drain_i) begin
-      rob_d[done_idx].done = 1'b1;
-      rob_d[done_idx].cbf = walk_done_cbf;
-      rob_d[done_idx].sb_count = walk_done_sb_count;
-    end
-
-    // regular end of the job
-    if (state_q == JobEnding && trail_done_i && !abort_i) begin
-      job_end_d = 1'b1;
-      rob_d[end_idx_q].done = 1'b1;
-      rob_d[end_idx_q].status = RspEnded;
-    end
-    if (state_q == JobFailed && abort_seen_q && eng_idle_i) begin
-      job_end_d = 1'b1;
-    end
-
-    if (kill) begin
-      for (int i = 0; i < RobDepth; i++) begin
-        if (!rob_q[i].done) begin
-          rob_d[i].done   = 1'b1;
-          rob_d[i].status = RspAborted;
-        end
-      end
-    end
-
-    if (rob_push) begin
-      rob_d[rob_wr_q] = rob_push_entry;
-      if (kill) begin
-        rob_d[rob_wr_q].done   = 1'b1;
-        rob_d[rob_wr_q].status = RspAborted;
-      end
-    end
+    res_idx_pop = own_result && (entry.done || trail_d);
   end
 
-  assign rob_pop = rob_q[rob_rd_q].done && (rob_count_q != '0) && (!out_valid_q || syn_rsp_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < RobDepth; i++) begin
-        rob_q[i] <= '0;
-      end
-      rob_wr_q <= '0;
-      rob_rd_q <= '0;
-      rob_count_q <= '0;
-    end else begin
-      for (int i = 0; i < RobDepth; i++) begin
-        rob_q[i] <= rob_d[i];
-      end
-      if (rob_push) begin
-        rob_wr_q <= rob_wr_q + 1'b1;
-      end
-      if (rob_pop) begin
-        rob_rd_q <= rob_rd_q + 1'b1;
-      end
-      rob_count_q <= rob_count_q + RobCountW'(rob_push) - RobCountW'(rob_pop);
-    end
-  end
-
-  // response output
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_q <= '0;
-    end else if (rob_pop) begin
-      out_valid_q <= 1'b1;
-      out_q.op <= rob_q[rob_rd_q].op;
-      out_q.status <= rob_q[rob_rd_q].status;
-      out_q.value <= rob_q[rob_rd_q].value;
-      out_q.cbf <= rob_q[rob_rd_q].cbf;
-      out_q.sb_count <= rob_q[rob_rd_q].sb_count;
-    end else if (syn_rsp_ready_i) begin
-      out_valid_q <= 1'b0;
-    end
-  end
-
-  assign syn_rsp_valid_o = out_valid_q;
-  assign syn_rsp_o = out_q;
-
-  // index queues: the oldest bin request and the oldest residual block
+  // the oldest own request still owed a result
   slp_fifo #(
       .Width(RobW),
       .Depth(RobDepth)
@@ -559,129 +286,44 @@ module slp_port_dec
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (kill || job_start_i),
-      .push_valid_i(res_idx_push),
+      .push_valid_i(own_new),
       .push_ready_o(unused_res_idx_ready),
-      .push_data_i (rob_wr_q),
+      .push_data_i (rob_wr),
       .pop_valid_o (res_idx_valid),
       .pop_ready_i (res_idx_pop),
       .pop_data_o  (res_idx),
       .count_o     (unused_res_idx_count)
   );
 
-  slp_fifo #(
-      .Width(RobW),
-      .Depth(RobDepth)
-  ) u_done_idx (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (kill || job_start_i),
-      .push_valid_i(done_idx_push),
-      .push_ready_o(unused_done_idx_ready),
-      .push_data_i (rob_wr_q),
-      .pop_valid_o (done_idx_valid),
-      .pop_ready_i (walk_done && state_q == JobRunning),
-      .pop_data_o  (done_idx),
-      .count_o     (unused_done_idx_count)
-  );
-
-  // residual queue to the walks
-  slp_fifo #(
-      .Width($bits(slp_resid_t)),
-      .Depth(ResidDepth)
-  ) u_resid (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (kill || job_start_i),
-      .push_valid_i(resid_push),
-      .push_ready_o(resid_room),
-      .push_data_i (in_req.resid),
-      .pop_valid_o (resid_valid),
-      .pop_ready_i (resid_ready),
-      .pop_data_o  (resid_o),
-      .count_o     (resid_count)
-  );
-
-  assign avc_resid_valid_o = resid_valid && (state_q == JobRunning) && !is_hevc;
-  assign hevc_resid_valid_o = resid_valid && (state_q == JobRunning) && is_hevc;
-  assign resid_ready = is_hevc ? hevc_resid_ready_i : avc_resid_ready_i;
-  assign resid_pop = resid_valid && (state_q == JobRunning) && resid_ready;
-
-  assign walk_done = is_hevc ? hevc_done_valid_i : avc_done_valid_i;
-  assign walk_done_cbf = is_hevc ? hevc_done_cbf_i : avc_done_cbf_i;
-  assign walk_done_sb_count = is_hevc ? hevc_done_sb_count_i : avc_done_sb_count_i;
-
-  assign unit_o = in_req.unit;
-
-  // bin request mux
-  assign walk_grant = (state_q == JobRunning) && !abort_i && (resid_open_q != '0) &&
-      (owner_walk_q || outstanding_q == '0);
-  assign walk_accept = walk_grant && bin_req_ready_i &&
-      (is_hevc ? hevc_bin_req_valid_i : avc_bin_req_valid_i);
-
-  always_comb begin
-    if (own_issue) begin
-      bin_req_o = own_req;
-      bin_req_valid_o = 1'b1;
-    end else begin
-      bin_req_o = is_hevc ? hevc_bin_req_i : avc_bin_req_i;
-      bin_req_valid_o = walk_grant && (is_hevc ? hevc_bin_req_valid_i : avc_bin_req_valid_i);
-    end
-  end
-
-  assign avc_bin_req_ready_o  = walk_grant && !is_hevc && bin_req_ready_i;
-  assign hevc_bin_req_ready_o = walk_grant && is_hevc && bin_req_ready_i;
-
-  // state registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= JobIdle;
-      abort_seen_q <= 1'b0;
-      term_wait_q <= 1'b0;
-      unit_seen_q <= 1'b0;
-      begin_q <= 1'b0;
-      job_end_q <= 1'b0;
-      trail_q <= 1'b0;
-      err_q <= '0;
-      end_idx_q <= '0;
-      blocks_q <= '0;
-      rem_valid_q <= 1'b0;
-      rem_count_q <= '0;
+      for (int i = 0; i < RobDepth; i++) begin
+        own_q[i] <= '0;
+      end
       owner_walk_q <= 1'b0;
       outstanding_q <= '0;
-      resid_open_q <= '0;
+      term_wait_q <= 1'b0;
+      trail_q <= 1'b0;
     end else begin
-      begin_q <= begin_d;
-      err_q <= err_d;
       trail_q <= trail_d && !kill;
-      job_end_q <= job_end_d;
-      end_idx_q <= end_idx_d;
-      term_wait_q <= term_wait_d;
-      rem_valid_q <= rem_valid_d && !kill;
-      rem_count_q <= rem_count_d;
-      state_q <= state_d;
 
-      if (own_result && trail_d) begin
-        term_wait_q <= 1'b0;
-        state_q <= JobEnding;
-      end else if (own_result && rob_q[res_idx].op == SynTerminate &&
-                   rob_q[res_idx].term != TermPcm) begin
-        term_wait_q <= 1'b0;
-        if (rob_q[res_idx].term == TermMustEnd) begin
-          err_q   <= '{valid: 1'b1, code: ErrTermValue};
-          state_q <= JobFailed;
-        end
+      if (own_new) begin
+        own_q[rob_wr].term <= in_req.term;
+        own_q[rob_wr].group <= 2'd0;
+        own_q[rob_wr].group_last <= 2'(((in_req.op == SynBypass) ? in_req.count - 5'd1 : 5'd0) >> 2);
+      end
+      if (own_result) begin
+        own_q[res_idx].group <= entry.group;
       end
 
-      if (kill && !drain_i) begin
-        state_q <= JobFailed;
+      if (own_new) begin
+        term_wait_q <= (in_req.op == SynTerminate) && (in_req.term != TermPcm);
+      end
+      if (own_result && entry.op == SynTerminate && entry.term != TermPcm) begin
         term_wait_q <= 1'b0;
       end
-      if (abort_i && (state_q inside {JobRunning, JobEnding, JobFailed})) begin
-        abort_seen_q <= 1'b1;
-      end
-      if (job_end_d) begin
-        state_q <= JobIdle;
-        abort_seen_q <= 1'b0;
+      if ((kill && !drain_i) || job_start_i) begin
+        term_wait_q <= 1'b0;
       end
 
       if (own_accept) begin
@@ -692,61 +334,23 @@ module slp_port_dec
 
       if (job_start_i) begin
         outstanding_q <= '0;
-        resid_open_q <= '0;
-        blocks_q <= '0;
-        unit_seen_q <= 1'b0;
-        term_wait_q <= 1'b0;
       end else begin
         outstanding_q <= outstanding_q + OutstandingW'(own_accept || walk_accept) -
             OutstandingW'(bin_res_valid_i && outstanding_q != '0);
-        if (kill) begin
-          resid_open_q <= '0;
-        end else begin
-          resid_open_q <= resid_open_q + (ResidDepth + 1)'(resid_push) -
-              (ResidDepth + 1)'(walk_done && resid_open_q != '0 && state_q == JobRunning);
-        end
-        if (resid_pop || (err_d.valid && err_d.code == ErrRequest && in_req.op == SynResidual)) begin
-          blocks_q <= blocks_q + 16'd1;
-        end
-        if (unit_valid_o && unit_ready_i) begin
-          unit_seen_q <= 1'b1;
-        end
       end
     end
   end
 
-  assign unused_inputs = ^{job_cfg_i, in_req.abort_code, in_req.value};
-
-  assign begin_o = begin_q;
-  assign job_end_o = job_end_q;
   assign trail_check_o = trail_q;
-  assign snapshot_o = snapshot_d;
-  assign err_o = err_q;
-  assign blocks_o = blocks_q;
-
-  assign idle_o = !in_valid && !rem_valid_q && (rob_count_q == '0) && !out_valid_q &&
-      (state_q != JobStarting);
-  assign wait_o = (state_q == JobRunning) &&
-      ((out_valid_q && !syn_rsp_ready_i) || (!in_valid && !rem_valid_q && rob_count_q == '0));
+  assign unused_req = ^{in_req.tag, in_req.value, in_req.unit, in_req.resid, in_req.abort_code,
+                        in_req.snap};
 
   // checks
-  `SLP_ASSERT_HANDSHAKE(syn_rsp, syn_rsp_valid_o, syn_rsp_ready_i, syn_rsp_o)
-  `SLP_ASSERT(
-      bin_req_hold,
-      bin_req_valid_o && !bin_req_ready_i && state_q == JobRunning |=> bin_req_valid_o || abort_i || drain_i || state_q != JobRunning)
-  `SLP_ASSERT(own_walk_exclusive, !(own_issue && (resid_open_q != '0)))
   `SLP_ASSERT(
       own_result_has_entry,
-      bin_res_valid_i && !owner_walk_q && outstanding_q != '0 && state_q == JobRunning && !drain_i |-> res_idx_valid)
+      bin_res_valid_i && !owner_walk_q && outstanding_q != '0 && running && !drain_i |-> res_idx_valid)
   `SLP_ASSERT(own_result_not_dropped, own_result |-> !bin_res_i.dropped)
-  `SLP_ASSERT(result_expected, bin_res_valid_i && state_q == JobRunning |-> outstanding_q != '0)
+  `SLP_ASSERT(result_expected, bin_res_valid_i && running |-> outstanding_q != '0)
   `SLP_ASSERT(outstanding_no_wrap, outstanding_q != '1)
-  `SLP_ASSERT(start_after_begin, job_start_i && !drain_i |-> state_q == JobStarting)
-  `SLP_ASSERT(no_request_in_drain, drain_i |-> !syn_req_ready_o)
-  `SLP_ASSERT(rob_in_range, rob_count_q <= RobCountW'(RobDepth))
-  `SLP_ASSERT(done_has_block, walk_done && state_q == JobRunning && !drain_i |-> done_idx_valid)
-  `SLP_ASSERT(resid_count_bounded, resid_open_q >= (ResidDepth + 1)'(resid_count))
-  `SLP_ASSERT_KNOWN(rsp_valid_known, syn_rsp_valid_o)
-  `SLP_ASSERT_KNOWN(bin_valid_known, bin_req_valid_o)
 
 endmodule

@@ -142,6 +142,8 @@ module slp_cabac_dec
   logic hevc_bin_req_ready;
   logic stall_window;
   logic stall_forward;
+  logic stall_init;
+  slp_stall_t stall_cause;
 
   // residual blocks and records
   slp_resid_t resid;
@@ -376,7 +378,7 @@ module slp_cabac_dec
       .win_take_o     (win_take),
       .win_bitpos_i   (win_bitpos),
       .stall_window_o (stall_window),
-      .stall_forward_o(stall_forward),
+      .stall_init_o   (stall_init),
       .err_o          (err_ev[ErrSrcArith]),
       .regular_bins_o (regular_bins),
       .bypass_bins_o  (bypass_bins),
@@ -399,6 +401,7 @@ module slp_cabac_dec
       .head_tag_i          (head_tag),
       .begin_o             (begin_job),
       .job_start_i         (job_start),
+      .job_active_i        (job_active),
       .job_cfg_i           (job_cfg),
       .abort_i             (abort),
       .job_end_o           (job_end),
@@ -433,7 +436,11 @@ module slp_cabac_dec
       .hevc_bin_req_i      (hevc_bin_req),
       .hevc_bin_req_valid_i(hevc_bin_req_valid),
       .hevc_bin_req_ready_o(hevc_bin_req_ready),
-      .eng_idle_i          (eng_idle)
+      .eng_idle_i          (eng_idle),
+      .mem_wait_i          (wait_mem),
+      .eng_window_i        (stall_window),
+      .eng_init_i          (stall_init),
+      .stall_cause_o       (stall_cause)
   );
 
   slp_avc_dec u_avc (
@@ -520,6 +527,8 @@ module slp_cabac_dec
   // the soft reset's drain withdraws stream beats and kills the running job, so the
   // engine units flush as on an abort before the reset reaches them
   assign flush = abort || drain;
+
+  assign stall_forward = stall_cause.forward;
 
   assign eng_idle = bits_idle && arith_idle && avc_idle && hevc_idle && nbr_idle;
 

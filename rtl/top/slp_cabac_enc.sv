@@ -132,6 +132,8 @@ module slp_cabac_enc
   logic pack_valid;
   logic pack_ready;
   logic stall_run;
+  logic stall_window;
+  slp_stall_t stall_cause;
 
   // bin requests
   slp_enc_bin_t bin_req;
@@ -355,6 +357,7 @@ module slp_cabac_enc
       .pack_valid_o  (pack_valid),
       .pack_ready_i  (pack_ready),
       .stall_run_o   (stall_run),
+      .stall_window_o(stall_window),
       .err_o         (err_ev[ErrSrcArith]),
       .regular_bins_o(regular_bins),
       .bypass_bins_o (bypass_bins),
@@ -396,6 +399,7 @@ module slp_cabac_enc
       .head_tag_i          (head_tag),
       .begin_o             (begin_job),
       .job_start_i         (job_start),
+      .job_active_i        (job_active),
       .job_cfg_i           (job_cfg),
       .abort_i             (abort),
       .job_end_o           (job_end),
@@ -428,7 +432,10 @@ module slp_cabac_enc
       .hevc_bin_req_ready_o(hevc_bin_req_ready),
       .bits_done_i         (bits_done),
       .eng_idle_i          (eng_idle),
-      .arith_idle_i        (arith_idle)
+      .arith_idle_i        (arith_idle),
+      .mem_wait_i          (wait_mem),
+      .eng_window_i        (stall_window),
+      .stall_cause_o       (stall_cause)
   );
 
   slp_avc_enc u_avc (

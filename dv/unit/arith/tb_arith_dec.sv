@@ -41,7 +41,7 @@ module tb_arith_dec
   logic [TakeW-1:0] win_take;
   logic [2:0] win_bitpos;
   logic stall_window;
-  logic stall_forward;
+  logic stall_init;
   slp_err_ev_t err;
   logic [31:0] regular_bins;
   logic [31:0] bypass_bins;
@@ -55,36 +55,36 @@ module tb_arith_dec
   assign rst_n = rst_ni && !local_rst;
 
   slp_arith_dec u_dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .job_start_i    (job_start),
-      .abort_i        (abort),
-      .tbl_load_i     (tbl_load),
-      .tbl_beat_i     (tbl_beat),
-      .tbl_valid_i    (tbl_valid),
-      .tbl_ready_o    (tbl_ready),
-      .tables_valid_o (tables_valid),
-      .tbl_busy_o     (tbl_busy),
-      .req_i          (req),
-      .req_valid_i    (req_valid),
-      .req_ready_o    (req_ready),
-      .res_o          (res),
-      .res_valid_o    (res_valid),
-      .ctx_rd_o       (ctx_rd),
-      .ctx_state_i    (ctx_state),
-      .ctx_wr_o       (ctx_wr),
-      .win_bits_i     (win_bits),
-      .win_count_i    (win_count),
-      .win_final_i    (win_final),
-      .win_take_o     (win_take),
-      .win_bitpos_i   (win_bitpos),
-      .stall_window_o (stall_window),
-      .stall_forward_o(stall_forward),
-      .err_o          (err),
-      .regular_bins_o (regular_bins),
-      .bypass_bins_o  (bypass_bins),
-      .term_bins_o    (term_bins),
-      .idle_o         (idle)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .job_start_i   (job_start),
+      .abort_i       (abort),
+      .tbl_load_i    (tbl_load),
+      .tbl_beat_i    (tbl_beat),
+      .tbl_valid_i   (tbl_valid),
+      .tbl_ready_o   (tbl_ready),
+      .tables_valid_o(tables_valid),
+      .tbl_busy_o    (tbl_busy),
+      .req_i         (req),
+      .req_valid_i   (req_valid),
+      .req_ready_o   (req_ready),
+      .res_o         (res),
+      .res_valid_o   (res_valid),
+      .ctx_rd_o      (ctx_rd),
+      .ctx_state_i   (ctx_state),
+      .ctx_wr_o      (ctx_wr),
+      .win_bits_i    (win_bits),
+      .win_count_i   (win_count),
+      .win_final_i   (win_final),
+      .win_take_o    (win_take),
+      .win_bitpos_i  (win_bitpos),
+      .stall_window_o(stall_window),
+      .stall_init_o  (stall_init),
+      .err_o         (err),
+      .regular_bins_o(regular_bins),
+      .bypass_bins_o (bypass_bins),
+      .term_bins_o   (term_bins),
+      .idle_o        (idle)
   );
 
   int errors;
@@ -559,14 +559,21 @@ module tb_arith_dec
   int unsigned accepts;
   int unsigned refused;
   int unsigned window_stalls;
-  int unsigned forward_stalls;
+  int unsigned init_stalls;
+  int unsigned hazard_stalls;
+  bit refusal_unexplained;
 
   always @(posedge clk_i) begin
     if (rst_n) begin
       if (req_valid && req_ready && !abort) accepts++;
       if (watch && req_valid && !req_ready) refused++;
       if (stall_window) window_stalls++;
-      if (stall_forward) forward_stalls++;
+      if (stall_init) init_stalls++;
+      // A refusal that neither the window nor the initialization explains is a hazard stall,
+      // unless the range check reports its error in the next cycle.
+      if (refusal_unexplained && !err.valid) hazard_stalls++;
+      refusal_unexplained = req_valid && !req_ready && !abort && !stall_window && !stall_init &&
+          !err_seen && !err.valid;
     end
   end
 
@@ -603,7 +610,8 @@ module tb_arith_dec
     refused = 0;
     accepts = 0;
     window_stalls = 0;
-    forward_stalls = 0;
+    init_stalls = 0;
+    hazard_stalls = 0;
     @(negedge clk_i);
     while (!idle) @(negedge clk_i);
     job_start = 1'b1;
@@ -654,9 +662,9 @@ module tb_arith_dec
       fail($sformatf("%s: %0d results before the error missing", name, exp_res.size()));
     end
     if (dense && refused != 0) fail($sformatf("%s: %0d cycles without acceptance", name, refused));
-    if (forward_stalls != 0) fail($sformatf("%s: %0d forwarding stalls", name, forward_stalls));
-    $display("tb_arith_dec: %s requests %5d results %5d cycles %6d window stalls %5d%s", padded(
-             name), reqs.size(), results_seen, cycles, window_stalls,
+    if (hazard_stalls != 0) fail($sformatf("%s: %0d hazard stalls", name, hazard_stalls));
+    $display("tb_arith_dec: %s requests %5d results %5d cycles %6d window stalls %5d init %4d%s",
+             padded(name), reqs.size(), results_seen, cycles, window_stalls, init_stalls,
              (exp_err != ErrNone) ? $sformatf(" error %s", exp_err.name()) : "");
     // drain the window of an aborted job
     exp_res.delete();
@@ -829,7 +837,5 @@ module tb_arith_dec
 
     done_o = 1'b1;
   end
-
-  `SLP_ASSERT(no_forward_stall, !stall_forward)
 
 endmodule

@@ -29,6 +29,7 @@ module tb_arith_enc
   logic pack_valid;
   logic pack_ready;
   logic stall_run;
+  logic stall_window;
   slp_err_ev_t err;
   logic [31:0] regular_bins;
   logic [31:0] bypass_bins;
@@ -62,6 +63,7 @@ module tb_arith_enc
       .pack_valid_o  (pack_valid),
       .pack_ready_i  (pack_ready),
       .stall_run_o   (stall_run),
+      .stall_window_o(stall_window),
       .err_o         (err),
       .regular_bins_o(regular_bins),
       .bypass_bins_o (bypass_bins),
@@ -314,10 +316,13 @@ module tb_arith_enc
   bit watch;
   int unsigned refused;
   int unsigned run_stalls;
+  int unsigned hazard_stalls;
 
   always @(posedge clk_i) begin
     if (rst_n) begin
       if (watch && req_valid && !req_ready) refused++;
+      // every refusal while watched must come from the packer side
+      if (watch && req_valid && !req_ready && !stall_window) hazard_stalls++;
       if (stall_run) run_stalls++;
     end
   end
@@ -350,6 +355,7 @@ module tb_arith_enc
     lasts = 0;
     refused = 0;
     run_stalls = 0;
+    hazard_stalls = 0;
     @(negedge clk_i);
     while (!idle) @(negedge clk_i);
     job_start = 1'b1;
@@ -402,6 +408,8 @@ module tb_arith_enc
            ));
     end
     if (dense && refused != 0) fail($sformatf("%s: %0d cycles without acceptance", name, refused));
+    if (hazard_stalls != 0)
+      fail($sformatf("%s: %0d refusals without a packer stall", name, hazard_stalls));
     if (expect_runs && run_stalls == 0) fail($sformatf("%s: no run longer than a word", name));
     $display("tb_arith_enc: %s requests %5d bits %6d cycles %6d longest run %4d run stalls %4d",
              padded(name), reqs.size(), got_bits.size(), cycles, max_run, run_stalls);

@@ -126,6 +126,11 @@ module port_env
   logic hevc_bin_req_valid;
   logic hevc_bin_req_ready;
   logic eng_idle;
+  logic job_active;
+  logic mem_wait;
+  logic eng_window;
+  logic eng_init;
+  slp_stall_t stall_cause;
 
   if (Encoder) begin : g_enc
     slp_port_enc dut (
@@ -143,6 +148,7 @@ module port_env
         .head_tag_i          (head_tag),
         .begin_o             (begin_job),
         .job_start_i         (job_start),
+        .job_active_i        (job_active),
         .job_cfg_i           (job_cfg),
         .abort_i             (abort),
         .job_end_o           (job_end),
@@ -175,7 +181,10 @@ module port_env
         .hevc_bin_req_ready_o(hevc_bin_req_ready),
         .bits_done_i         (bits_done),
         .eng_idle_i          (eng_idle),
-        .arith_idle_i        (eng_idle)
+        .arith_idle_i        (eng_idle),
+        .mem_wait_i          (mem_wait),
+        .eng_window_i        (eng_window),
+        .stall_cause_o       (stall_cause)
     );
     assign trail_check = 1'b0;
     assign bin_req = '0;
@@ -195,6 +204,7 @@ module port_env
         .head_tag_i          (head_tag),
         .begin_o             (begin_job),
         .job_start_i         (job_start),
+        .job_active_i        (job_active),
         .job_cfg_i           (job_cfg),
         .abort_i             (abort),
         .job_end_o           (job_end),
@@ -229,7 +239,11 @@ module port_env
         .hevc_bin_req_i      (hevc_bin_req),
         .hevc_bin_req_valid_i(hevc_bin_req_valid),
         .hevc_bin_req_ready_o(hevc_bin_req_ready),
-        .eng_idle_i          (eng_idle)
+        .eng_idle_i          (eng_idle),
+        .mem_wait_i          (mem_wait),
+        .eng_window_i        (eng_window),
+        .eng_init_i          (eng_init),
+        .stall_cause_o       (stall_cause)
     );
     assign enc_req = '0;
   end
@@ -676,6 +690,43 @@ module port_env
       end
     end else begin
       syn_rsp_ready <= 1'b0;
+    end
+  end
+
+  // stall causes: random engine and memory flags, priority checked against the port's handshakes
+  int stall_cycles[7];
+
+  assign job_active = job_start || running;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_wait   <= 1'b0;
+      eng_window <= 1'b0;
+      eng_init   <= 1'b0;
+    end else begin
+      mem_wait   <= ($urandom_range(0, 7) == 0);
+      eng_window <= ($urandom_range(0, 9) == 0);
+      eng_init   <= !Encoder && ($urandom_range(0, 11) == 0);
+    end
+  end
+
+  always @(negedge clk) begin
+    slp_stall_t want;
+    if (rst_n) begin
+      want = '0;
+      if (job_active) begin
+        if (bin_req_valid && bin_req_ready && !abort) want.issue = 1'b1;
+        else if (eng_window) want.window = 1'b1;
+        else if (mem_wait) want.memory = 1'b1;
+        else if (eng_init || job_start) want.init = 1'b1;
+        else want = stall_cause & slp_stall_t'{walk: 1'b1, syntax: 1'b1, default: 1'b0};
+      end
+      if (stall_cause != want || (job_active && !$onehot(stall_cause))) begin
+        fail($sformatf("stall cause %b, expected %b", stall_cause, want));
+      end
+      for (int b = 0; b < 7; b++) begin
+        if (stall_cause[b]) stall_cycles[b]++;
+      end
     end
   end
 
@@ -1166,6 +1217,13 @@ module port_env
     $display("%s: jobs %0d, responses %0d (%0d ok, %0d aborted), drain mode %0d",
              Encoder ? "encoder" : "decoder", jobs_ended, responses, ok_responses,
              aborted_responses, drain_mode);
+    $display("%s: stall cycles issue %0d, window %0d, memory %0d, init %0d, walk %0d, syntax %0d",
+             Encoder ? "encoder" : "decoder", stall_cycles[0], stall_cycles[1], stall_cycles[3],
+             stall_cycles[4], stall_cycles[5], stall_cycles[6]);
+    if (stall_cycles[0] == 0 || stall_cycles[1] == 0 || stall_cycles[3] == 0 ||
+        stall_cycles[4] == 0 || stall_cycles[5] == 0 || stall_cycles[6] == 0) begin
+      fail("a stall cause never showed");
+    end
     finished_o = 1'b1;
   end
 

@@ -1,0 +1,685 @@
+module slp_port_front
+  import slp_pkg::*;
+#(
+    parameter int unsigned BinReqW = $bits(slp_bin_req_t),
+    localparam int unsigned RobDepth = 8,
+    localparam int unsigned RobW = $clog2(RobDepth)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic syn_req_valid_i,
+    output logic syn_req_ready_o,
+    input slp_syn_req_t syn_req_i,
+    output logic syn_rsp_valid_o,
+    input logic syn_rsp_ready_i,
+    output slp_syn_rsp_t syn_rsp_o,
+    input logic drain_i,
+    output logic idle_o,
+    input logic head_valid_i,
+    input logic [JobTagW-1:0] head_tag_i,
+    output logic begin_o,
+    input logic job_start_i,
+    input logic job_active_i,
+    input slp_job_cfg_t job_cfg_i,
+    input logic abort_i,
+    output logic job_end_o,
+    output slp_err_ev_t err_o,
+    output logic [15:0] blocks_o,
+    output logic wait_o,
+    output slp_unit_t unit_o,
+    output logic unit_valid_o,
+    input logic unit_ready_i,
+    output logic snapshot_o,
+    output slp_resid_t resid_o,
+    output logic avc_resid_valid_o,
+    input logic avc_resid_ready_i,
+    output logic hevc_resid_valid_o,
+    input logic hevc_resid_ready_i,
+    input logic avc_done_valid_i,
+    input logic avc_done_cbf_i,
+    input logic [SbCountW-1:0] avc_done_sb_count_i,
+    input logic hevc_done_valid_i,
+    input logic hevc_done_cbf_i,
+    input logic [SbCountW-1:0] hevc_done_sb_count_i,
+    output logic [BinReqW-1:0] bin_req_o,
+    output logic bin_req_valid_o,
+    input logic bin_req_ready_i,
+    input logic [BinReqW-1:0] avc_bin_req_i,
+    input logic avc_bin_req_valid_i,
+    output logic avc_bin_req_ready_o,
+    input logic [BinReqW-1:0] hevc_bin_req_i,
+    input logic hevc_bin_req_valid_i,
+    output logic hevc_bin_req_ready_o,
+    input logic eng_idle_i,
+    input logic mem_wait_i,
+    input logic eng_window_i,
+    input logic eng_init_i,
+    output slp_stall_t stall_cause_o,
+    output slp_syn_req_t req_o,
+    output logic running_o,
+    output logic kill_o,
+    output logic rem_valid_o,
+    output logic [4:0] group_count_o,
+    input logic own_ok_i,
+    input logic [BinReqW-1:0] own_req_i,
+    output logic own_issue_o,
+    output logic own_new_o,
+    input logic issue_done_i,
+    input logic [15:0] issue_value_i,
+    input logic hold_i,
+    input logic bad_value_i,
+    input logic settled_i,
+    input logic walk_ok_i,
+    output logic walk_accept_o,
+    output logic [RobW-1:0] rob_wr_o,
+    input logic upd_valid_i,
+    input logic [RobW-1:0] upd_idx_i,
+    input logic upd_done_i,
+    input slp_rsp_status_e upd_status_i,
+    input logic [15:0] upd_value_i,
+    output slp_syn_op_e upd_op_o,
+    output logic [15:0] upd_value_o,
+    input logic end_valid_i,
+    input logic [RobW-1:0] end_idx_i,
+    input logic finish_i,
+    input slp_err_ev_t fail_i
+);
+
+  `include "slp_assert.svh"
+
+  localparam int unsigned InDepth = 2;
+  localparam int unsigned RobCountW = $clog2(RobDepth + 1);
+  localparam int unsigned ResidDepth = 4;
+
+  typedef enum logic [2:0] {
+    JobIdle,
+    JobStarting,
+    JobRunning,
+    JobEnding,
+    JobFailed
+  } job_state_e;
+
+  // one owed response, completed in place and retired in request order
+  typedef struct packed {
+    slp_syn_op_e op;
+    logic done;
+    slp_rsp_status_e status;
+    logic [15:0] value;
+    logic cbf;
+    logic [SbCountW-1:0] sb_count;
+  } rob_entry_t;
+
+  // outputs left open
+  logic [$clog2(InDepth+1)-1:0] unused_in_count;
+  logic unused_done_idx_ready;
+  logic [RobCountW-1:0] unused_done_idx_count;
+  logic unused_inputs;
+
+  // request input, closed until the first cycle after reset and during a drain
+  logic in_valid;
+  logic in_pop;
+  slp_syn_req_t in_req;
+  logic in_ready;
+  logic open_q;
+  logic req_open;
+
+  slp_fifo #(
+      .Width($bits(slp_syn_req_t)),
+      .Depth(InDepth)
+  ) u_in_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(syn_req_valid_i && req_open),
+      .push_ready_o(in_ready),
+      .push_data_i (syn_req_i),
+      .pop_valid_o (in_valid),
+      .pop_ready_i (in_pop),
+      .pop_data_o  (in_req),
+      .count_o     (unused_in_count)
+  );
+
+  assign req_open = open_q && !drain_i;
+  assign syn_req_ready_o = in_ready && req_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= 1'b1;
+    end
+  end
+
+  // job state
+  job_state_e state_q;
+  job_state_e state_d;
+  logic abort_seen_q;
+  logic unit_seen_q;
+  logic begin_q;
+  logic begin_d;
+  logic job_end_q;
+  logic job_end_d;
+  logic snapshot_d;
+  slp_err_ev_t err_q;
+  slp_err_ev_t err_d;
+  logic [RobW-1:0] end_idx_q;
+  logic [15:0] blocks_q;
+
+  // later bypass groups of a request already taken from the input
+  logic rem_valid_q;
+  logic rem_valid_d;
+  logic [4:0] rem_count_q;
+  logic [4:0] rem_count_d;
+  logic [4:0] group_take;
+  logic [ResidDepth:0] resid_open_q;
+
+  // reorder buffer
+  rob_entry_t rob_q[RobDepth];
+  rob_entry_t rob_d[RobDepth];
+  logic [RobW-1:0] rob_wr_q;
+  logic [RobW-1:0] rob_rd_q;
+  logic [RobCountW-1:0] rob_count_q;
+  logic rob_push;
+  rob_entry_t rob_push_entry;
+  logic rob_pop;
+  logic rob_free;
+
+  // response output
+  logic out_valid_q;
+  slp_syn_rsp_t out_q;
+
+  // control
+  logic kill;
+  logic running;
+  logic own_issue;
+  logic own_new;
+  logic walk_grant;
+  logic walk_valid;
+  logic walk_done;
+  logic walk_done_cbf;
+  logic [SbCountW-1:0] walk_done_sb_count;
+  logic is_hevc;
+  logic req_bad;
+  logic bin_op;
+  logic [4:0] bin_total;
+  logic [4:0] group_count;
+
+  logic done_idx_push;
+  logic done_idx_valid;
+  logic [RobW-1:0] done_idx;
+  logic resid_push;
+  logic resid_valid;
+  logic resid_ready;
+  logic resid_pop;
+  logic resid_room;
+  logic [$clog2(ResidDepth+1)-1:0] resid_count;
+
+  assign is_hevc = (job_cfg_i.standard == StdHevc);
+  assign running = (state_q == JobRunning);
+  assign rob_free = (rob_count_q != RobCountW'(RobDepth));
+
+  // abort, own error or drain ends every owed response of the job
+  assign kill = drain_i ||
+      (abort_i && (state_q == JobRunning || state_q == JobEnding ||
+                   (state_q == JobFailed && !abort_seen_q))) ||
+      (err_d.valid && state_q == JobRunning);
+
+  // request checks
+  always_comb begin
+    req_bad = 1'b0;
+    if (in_req.op > SynAbort) begin
+      req_bad = 1'b1;
+    end else if (in_req.op == SynResidual) begin
+      if (is_hevc) begin
+        req_bad = (in_req.resid.log2_size < 3'd2) || (in_req.resid.log2_size > 3'd5) ||
+            (in_req.resid.c_idx == 2'd3) || (in_req.resid.scan_idx == 2'd3);
+      end else begin
+        req_bad = (in_req.resid.cat > 3'd4) || !unit_seen_q;
+        if (in_req.resid.cat >= 3'd3) begin
+          req_bad = req_bad || (in_req.resid.c_idx == 2'd0) || (in_req.resid.c_idx == 2'd3);
+        end
+        if (in_req.resid.cat == 3'd4) begin
+          req_bad = req_bad || (in_req.resid.blk_idx > 4'd3);
+        end
+      end
+    end else if (in_req.op == SynBypass) begin
+      req_bad = (in_req.count == 5'd0) || (in_req.count > 5'd16);
+    end else if (in_req.op == SynRaw) begin
+      req_bad = (in_req.count > 5'd16);
+    end else if (in_req.op == SynTerminate) begin
+      req_bad = !(in_req.term inside {TermEndOfSlice, TermPcm, TermMustEnd});
+    end
+  end
+
+  assign bin_op = in_req.op inside {SynRegular, SynBypass, SynTerminate, SynRaw};
+  assign bin_total = (in_req.op == SynBypass) ? in_req.count : 5'd1;
+  assign group_count = rem_valid_q ? rem_count_q : bin_total;
+  assign group_take = (group_count > 5'd4) ? 5'd4 : group_count;
+
+  // issue stage
+  always_comb begin
+    state_d = state_q;
+    begin_d = 1'b0;
+    snapshot_d = 1'b0;
+    err_d = '0;
+    in_pop = 1'b0;
+    rob_push = 1'b0;
+    rob_push_entry = '0;
+    rob_push_entry.op = in_req.op;
+    rob_push_entry.done = 1'b1;
+    rob_push_entry.status = RspAborted;
+    rem_valid_d = rem_valid_q;
+    rem_count_d = rem_count_q;
+    own_issue = 1'b0;
+    own_new = 1'b0;
+    done_idx_push = 1'b0;
+    resid_push = 1'b0;
+    unit_valid_o = 1'b0;
+
+    if (state_q == JobStarting) begin
+      // the begin is owed from its pop, so it takes the reorder buffer ahead of any request
+      // still queued; a drain answers it at once because job_start_i may never come
+      if (job_start_i || drain_i) begin
+        state_d = JobRunning;
+        rob_push = 1'b1;
+        rob_push_entry = '0;
+        rob_push_entry.op = SynBegin;
+        rob_push_entry.done = 1'b1;
+        rob_push_entry.status = drain_i ? RspAborted : RspOk;
+      end
+    end else if (drain_i) begin
+      rem_valid_d = 1'b0;
+      if (in_valid && rob_free) begin
+        in_pop   = 1'b1;
+        rob_push = 1'b1;
+      end
+    end else if (rem_valid_q) begin
+      // later bypass groups of the request in flight
+      own_issue = running && own_ok_i;
+      if (own_issue && bin_req_ready_i) begin
+        rem_count_d = rem_count_q - group_take;
+        rem_valid_d = (rem_count_q > 5'd4);
+      end
+    end else if (in_valid) begin
+      unique case (state_q)
+        JobIdle: begin
+          if (in_req.op == SynBegin) begin
+            if (head_valid_i && rob_free && !job_end_q) begin
+              in_pop = 1'b1;
+              if (head_tag_i == in_req.tag) begin
+                begin_d = 1'b1;
+                state_d = JobStarting;
+              end else begin
+                rob_push = 1'b1;
+              end
+            end
+          end else if (rob_free) begin
+            in_pop   = 1'b1;
+            rob_push = 1'b1;
+          end
+        end
+
+        JobRunning: begin
+          if (hold_i) begin
+          end else if (in_req.op == SynBegin) begin
+            // a begin inside a running job fails that job, then starts as usual
+            err_d = '{valid: 1'b1, code: ErrRequest};
+          end else if (in_req.op == SynAbort) begin
+            if (rob_free) begin
+              in_pop = 1'b1;
+              rob_push = 1'b1;
+              err_d = '{valid: 1'b1, code: ErrParserAbort};
+            end
+          end else if (req_bad) begin
+            // wait for the residual queue to empty so the block count names this request
+            if (rob_free && (in_req.op != SynResidual || !resid_valid)) begin
+              in_pop = 1'b1;
+              rob_push = 1'b1;
+              err_d = '{valid: 1'b1, code: ErrRequest};
+            end
+          end else if (bad_value_i) begin
+            if (rob_free && resid_open_q == '0) begin
+              in_pop = 1'b1;
+              rob_push = 1'b1;
+              err_d = '{valid: 1'b1, code: ErrTermValue};
+            end
+          end else if (bin_op) begin
+            own_issue = rob_free && (resid_open_q == '0) && own_ok_i;
+            if (own_issue && bin_req_ready_i) begin
+              in_pop = 1'b1;
+              rob_push = 1'b1;
+              own_new = 1'b1;
+              rob_push_entry.done = issue_done_i;
+              rob_push_entry.status = RspOk;
+              rob_push_entry.value = issue_value_i;
+              rem_valid_d = (bin_total > 5'd4);
+              rem_count_d = bin_total - 5'd4;
+            end
+          end else if (in_req.op == SynUnit) begin
+            if (is_hevc) begin
+              if (rob_free) begin
+                in_pop = 1'b1;
+                rob_push = 1'b1;
+                rob_push_entry.status = RspOk;
+              end
+            end else begin
+              unit_valid_o = rob_free && !resid_valid;
+              if (unit_valid_o && unit_ready_i) begin
+                in_pop = 1'b1;
+                rob_push = 1'b1;
+                rob_push_entry.status = RspOk;
+              end
+            end
+          end else if (in_req.op == SynResidual) begin
+            if (rob_free && resid_room) begin
+              in_pop = 1'b1;
+              rob_push = 1'b1;
+              rob_push_entry.done = 1'b0;
+              rob_push_entry.status = RspOk;
+              done_idx_push = 1'b1;
+              resid_push = 1'b1;
+            end
+          end else begin
+            // snapshot, after every earlier bin
+            if (rob_free && resid_open_q == '0 && settled_i) begin
+              in_pop = 1'b1;
+              rob_push = 1'b1;
+              rob_push_entry.status = RspOk;
+              snapshot_d = 1'b1;
+            end
+          end
+        end
+
+        default: begin
+          // ending or failed: the job takes no more work, and a begin waits for its end
+          if (in_req.op != SynBegin && rob_free) begin
+            in_pop   = 1'b1;
+            rob_push = 1'b1;
+          end
+        end
+      endcase
+    end
+
+    if (end_valid_i) begin
+      state_d = JobEnding;
+    end
+
+    if (err_d.valid || fail_i.valid) begin
+      state_d = JobFailed;
+    end
+  end
+
+  // reorder buffer update
+  always_comb begin
+    for (int i = 0; i < RobDepth; i++) begin
+      rob_d[i] = rob_q[i];
+    end
+    job_end_d = 1'b0;
+
+    // results completed by the variant
+    if (upd_valid_i) begin
+      rob_d[upd_idx_i].done   = upd_done_i;
+      rob_d[upd_idx_i].status = upd_status_i;
+      rob_d[upd_idx_i].value  = upd_value_i;
+    end
+
+    // residual blocks done
+    if (walk_done && done_idx_valid && running && !drain_i) begin
+      rob_d[done_idx].done = 1'b1;
+      rob_d[done_idx].cbf = walk_done_cbf;
+      rob_d[done_idx].sb_count = walk_done_sb_count;
+    end
+
+    // regular end of the job
+    if (state_q == JobEnding && finish_i && !abort_i) begin
+      job_end_d = 1'b1;
+      rob_d[end_idx_q].done = 1'b1;
+      rob_d[end_idx_q].status = RspEnded;
+    end
+    if (state_q == JobFailed && abort_seen_q && eng_idle_i) begin
+      job_end_d = 1'b1;
+    end
+
+    if (kill) begin
+      for (int i = 0; i < RobDepth; i++) begin
+        if (!rob_q[i].done) begin
+          rob_d[i].done   = 1'b1;
+          rob_d[i].status = RspAborted;
+        end
+      end
+    end
+
+    if (rob_push) begin
+      rob_d[rob_wr_q] = rob_push_entry;
+      if (kill) begin
+        rob_d[rob_wr_q].done   = 1'b1;
+        rob_d[rob_wr_q].status = RspAborted;
+      end
+    end
+  end
+
+  assign rob_pop = rob_q[rob_rd_q].done && (rob_count_q != '0) && (!out_valid_q || syn_rsp_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < RobDepth; i++) begin
+        rob_q[i] <= '0;
+      end
+      rob_wr_q <= '0;
+      rob_rd_q <= '0;
+      rob_count_q <= '0;
+    end else begin
+      for (int i = 0; i < RobDepth; i++) begin
+        rob_q[i] <= rob_d[i];
+      end
+      if (rob_push) begin
+        rob_wr_q <= rob_wr_q + 1'b1;
+      end
+      if (rob_pop) begin
+        rob_rd_q <= rob_rd_q + 1'b1;
+      end
+      rob_count_q <= rob_count_q + RobCountW'(rob_push) - RobCountW'(rob_pop);
+    end
+  end
+
+  // response output
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_q <= '0;
+    end else if (rob_pop) begin
+      out_valid_q <= 1'b1;
+      out_q.op <= rob_q[rob_rd_q].op;
+      out_q.status <= rob_q[rob_rd_q].status;
+      out_q.value <= rob_q[rob_rd_q].value;
+      out_q.cbf <= rob_q[rob_rd_q].cbf;
+      out_q.sb_count <= rob_q[rob_rd_q].sb_count;
+    end else if (syn_rsp_ready_i) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  assign syn_rsp_valid_o = out_valid_q;
+  assign syn_rsp_o = out_q;
+
+  // the oldest residual block still owed
+  slp_fifo #(
+      .Width(RobW),
+      .Depth(RobDepth)
+  ) u_done_idx (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (kill || job_start_i),
+      .push_valid_i(done_idx_push),
+      .push_ready_o(unused_done_idx_ready),
+      .push_data_i (rob_wr_q),
+      .pop_valid_o (done_idx_valid),
+      .pop_ready_i (walk_done && running),
+      .pop_data_o  (done_idx),
+      .count_o     (unused_done_idx_count)
+  );
+
+  // residual queue to the walks
+  slp_fifo #(
+      .Width($bits(slp_resid_t)),
+      .Depth(ResidDepth)
+  ) u_resid (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (kill || job_start_i),
+      .push_valid_i(resid_push),
+      .push_ready_o(resid_room),
+      .push_data_i (in_req.resid),
+      .pop_valid_o (resid_valid),
+      .pop_ready_i (resid_ready),
+      .pop_data_o  (resid_o),
+      .count_o     (resid_count)
+  );
+
+  assign avc_resid_valid_o = resid_valid && running && !is_hevc;
+  assign hevc_resid_valid_o = resid_valid && running && is_hevc;
+  assign resid_ready = is_hevc ? hevc_resid_ready_i : avc_resid_ready_i;
+  assign resid_pop = resid_valid && running && resid_ready;
+
+  assign walk_done = is_hevc ? hevc_done_valid_i : avc_done_valid_i;
+  assign walk_done_cbf = is_hevc ? hevc_done_cbf_i : avc_done_cbf_i;
+  assign walk_done_sb_count = is_hevc ? hevc_done_sb_count_i : avc_done_sb_count_i;
+
+  assign unit_o = in_req.unit;
+
+  // bin request mux: the walk owns the engine while one of its blocks is open
+  assign walk_grant = running && !abort_i && (resid_open_q != '0) && walk_ok_i;
+  assign walk_valid = is_hevc ? hevc_bin_req_valid_i : avc_bin_req_valid_i;
+
+  always_comb begin
+    if (own_issue) begin
+      bin_req_o = own_req_i;
+      bin_req_valid_o = 1'b1;
+    end else begin
+      bin_req_o = is_hevc ? hevc_bin_req_i : avc_bin_req_i;
+      bin_req_valid_o = walk_grant && walk_valid;
+    end
+  end
+
+  assign avc_bin_req_ready_o  = walk_grant && !is_hevc && bin_req_ready_i;
+  assign hevc_bin_req_ready_o = walk_grant && is_hevc && bin_req_ready_i;
+
+  // state registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= JobIdle;
+      abort_seen_q <= 1'b0;
+      unit_seen_q <= 1'b0;
+      begin_q <= 1'b0;
+      job_end_q <= 1'b0;
+      err_q <= '0;
+      end_idx_q <= '0;
+      blocks_q <= '0;
+      rem_valid_q <= 1'b0;
+      rem_count_q <= '0;
+      resid_open_q <= '0;
+    end else begin
+      begin_q <= begin_d;
+      err_q <= fail_i.valid ? fail_i : err_d;
+      job_end_q <= job_end_d;
+      rem_valid_q <= rem_valid_d && !kill;
+      rem_count_q <= rem_count_d;
+      state_q <= state_d;
+      if (end_valid_i) begin
+        end_idx_q <= end_idx_i;
+      end
+
+      if (kill && !drain_i) begin
+        state_q <= JobFailed;
+      end
+      if (abort_i && (state_q inside {JobRunning, JobEnding, JobFailed})) begin
+        abort_seen_q <= 1'b1;
+      end
+      if (job_end_d) begin
+        state_q <= JobIdle;
+        abort_seen_q <= 1'b0;
+      end
+
+      if (job_start_i) begin
+        resid_open_q <= '0;
+        blocks_q <= '0;
+        unit_seen_q <= 1'b0;
+      end else begin
+        if (kill) begin
+          resid_open_q <= '0;
+        end else begin
+          resid_open_q <= resid_open_q + (ResidDepth + 1)'(resid_push) -
+              (ResidDepth + 1)'(walk_done && resid_open_q != '0 && running);
+        end
+        if (resid_pop || (err_d.valid && err_d.code == ErrRequest && in_req.op == SynResidual)) begin
+          blocks_q <= blocks_q + 16'd1;
+        end
+        if (unit_valid_o && unit_ready_i) begin
+          unit_seen_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // stall cause of the cycle, first match wins
+  always_comb begin
+    stall_cause_o = '0;
+    if (job_active_i) begin
+      if (bin_req_valid_o && bin_req_ready_i && !abort_i) begin
+        stall_cause_o.issue = 1'b1;
+      end else if (eng_window_i) begin
+        stall_cause_o.window = 1'b1;
+      end else if (mem_wait_i) begin
+        stall_cause_o.memory = 1'b1;
+      end else if (eng_init_i || state_q == JobStarting) begin
+        stall_cause_o.init = 1'b1;
+      end else if (resid_open_q != '0) begin
+        stall_cause_o.walk = 1'b1;
+      end else begin
+        stall_cause_o.syntax = 1'b1;
+      end
+    end
+  end
+
+  assign unused_inputs = ^{job_cfg_i, in_req.abort_code};
+
+  assign begin_o = begin_q;
+  assign job_end_o = job_end_q;
+  assign snapshot_o = snapshot_d;
+  assign err_o = err_q;
+  assign blocks_o = blocks_q;
+  assign req_o = in_req;
+  assign running_o = running;
+  assign kill_o = kill;
+  assign rem_valid_o = rem_valid_q;
+  assign group_count_o = group_count;
+  assign own_issue_o = own_issue;
+  assign own_new_o = own_new;
+  assign walk_accept_o = walk_grant && bin_req_ready_i && walk_valid;
+  assign rob_wr_o = rob_wr_q;
+  assign upd_op_o = rob_q[upd_idx_i].op;
+  assign upd_value_o = rob_q[upd_idx_i].value;
+
+  assign idle_o = !in_valid && !rem_valid_q && (rob_count_q == '0) && !out_valid_q &&
+      (state_q != JobStarting);
+  assign wait_o = running &&
+      ((out_valid_q && !syn_rsp_ready_i) || (!in_valid && !rem_valid_q && rob_count_q == '0));
+
+  // checks
+  `SLP_ASSERT_HANDSHAKE(syn_rsp, syn_rsp_valid_o, syn_rsp_ready_i, syn_rsp_o)
+  `SLP_ASSERT(
+      bin_req_hold,
+      bin_req_valid_o && !bin_req_ready_i && running |=> bin_req_valid_o || abort_i || drain_i || !running)
+  `SLP_ASSERT(own_walk_exclusive, !(own_issue && (resid_open_q != '0)))
+  `SLP_ASSERT(start_after_begin, job_start_i && !drain_i |-> state_q == JobStarting)
+  `SLP_ASSERT(no_request_in_drain, drain_i |-> !syn_req_ready_o)
+  `SLP_ASSERT(rob_in_range, rob_count_q <= RobCountW'(RobDepth))
+  `SLP_ASSERT(done_has_block, walk_done && running && !drain_i |-> done_idx_valid)
+  `SLP_ASSERT(resid_count_bounded, resid_open_q >= (ResidDepth + 1)'(resid_count))
+  `SLP_ASSERT(update_owed, upd_valid_i |-> rob_count_q != '0)
+  `SLP_ASSERT(stall_one_cause, job_active_i ? $onehot(stall_cause_o) : (stall_cause_o == '0))
+  `SLP_ASSERT_KNOWN(rsp_valid_known, syn_rsp_valid_o)
+  `SLP_ASSERT_KNOWN(bin_valid_known, bin_req_valid_o)
+  `SLP_ASSERT_KNOWN(stall_cause_known, stall_cause_o)
+
+endmodule

@@ -189,4 +189,8 @@ module slp_arith_ctx_dec
       next_mode_defined,
       load_i && regular_i |-> (next_i[summary][0] != slp_next_e'(2'd3)) && (next_i[summary][1] != slp_next_e'(2'd3)))
 
+  // events a test should show
+  `SLP_COVER(cover_next_same, commit_i && same[lps_a_i])
+  `SLP_COVER(cover_forward_one_ctx, load_i && regular_i && held_i && (ctx_a_i[summary] == a_ctx_q))
+
 endmodule

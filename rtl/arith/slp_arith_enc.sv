@@ -335,4 +335,9 @@ module slp_arith_enc
   `SLP_ASSERT_KNOWN(req_ready_known, req_ready_o)
   `SLP_ASSERT_KNOWN(pack_valid_known, pack_valid_o)
 
+  // events a test should show
+  `SLP_COVER(cover_same_pair, fire && grp_regular && grp_same)
+  `SLP_COVER(cover_forward_one_ctx,
+             head_take && (head.kind == BinRegular) && grp_regular && (head.ctx[0] == grp_q.ctx[0]))
+
 endmodule

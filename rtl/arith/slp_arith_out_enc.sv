@@ -246,4 +246,8 @@ module slp_arith_out_enc
   `SLP_ASSERT(pack_count_bound, fire && emit |-> count <= 8'(PackW))
   `SLP_ASSERT(literals_after_run, fire && (lit_len_q != '0) && !any |-> run_q == '0)
 
+  // events a test should show
+  `SLP_COVER(cover_run_past_word, run_q > RunW'(PackW))
+  `SLP_COVER(cover_carry_long_run, fire && any && first_value && (run_q > RunW'(PackW)))
+
 endmodule

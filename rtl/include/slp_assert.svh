@@ -8,8 +8,11 @@
     else $error("%m: %s", `"name`");
 `define SLP_ASSUME(name, prop) \
   name : assume property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+// the hit count is printed at the end of simulation, so the simulator's log lists every cover
 `define SLP_COVER(name, prop) \
-  name : cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
+  int unsigned name``_hits = 0; \
+  name : cover property (@(posedge clk_i) disable iff (!rst_ni) (prop)) name``_hits++; \
+  final $display("cover %m.%s hits %0d", `"name`", name``_hits);
 `define SLP_ASSERT_KNOWN(name, sig) \
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) (!$isunknown(sig))) \
     else $error("%m: %s unknown", `"sig`");

@@ -486,6 +486,6 @@ module slp_arith_dec
   `SLP_ASSERT_KNOWN(req_ready_known, req_ready_o)
 
   // events a test should show
-  `SLP_COVER(cover_window_empty_wait, stall_window_o && (win_count_i == '0))
+  `SLP_COVER(cover_window_empty_wait, stall_window_o && (avail == '0))
 
 endmodule

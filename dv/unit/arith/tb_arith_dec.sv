@@ -802,6 +802,11 @@ module tb_arith_dec
       run_case($sformatf("random %0d", t), (t % 3) * 20, '1, 1'b0);
     end
 
+    // a window that trickles in a bit or two at a time, so it runs empty under a waiting group
+    set_window(1, 2, 50);
+    gen_case(300, 3, 1);
+    run_case("trickling window", 0, '1, 1'b0);
+
     // streams cut short
     for (int t = 0; t < 8; t++) begin
       set_window(14, 40, 10);

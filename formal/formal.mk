@@ -10,7 +10,8 @@ FORMAL_TASKS := \
 	port_dec/prove port_dec/exclude_start_drain port_dec/cover \
 	nbr/prove nbr/cover \
 	ctx/prove ctx/cover \
-	axi/prove axi/cover
+	axi/prove axi/cover \
+	arith_wr/dec arith_wr/enc arith_wr/dec_cover arith_wr/enc_cover
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .res,$(FORMAL_TASKS)))
 

@@ -282,3 +282,91 @@ Review of the project's specification
      - The bound rests on the error checks and the per-block bin limits;
        the corruption campaign measures it for every job.
      - ``corrupt``
+
+Saved context sets
+------------------
+
+The change that moved stored context sets into memory (wavefront and
+dependent-slice storage per job, restored through the initialization path)
+was reviewed before its RTL by a reviewer who had no part in it and read
+only the requirements and the changed sections of the interface and
+microarchitecture documents. P3 and P14 above no longer apply, because the
+engine keeps no snapshot of its own. The tests named here are top-level
+tests on both variants.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - A decoder parser learns that a segment ends only from
+       end_of_slice_segment_flag, whose 1 ends the job, so it could not
+       take the dependent-slice set at the end and had to take one before
+       every flag.
+     - high
+     - ``save_end`` on a ``TermEndOfSlice`` request saves the set when the
+       bin is 1, before the trailing check.
+     - ``saved_wpp_dep``
+   * - V2
+     - A set at a 64-byte aligned address can cross a 4 KB boundary inside
+       a burst.
+     - high
+     - Init and save addresses are 512-byte aligned, checked as
+       ``ErrDesc``.
+     - ``err_desc``, ``saved_wpp_dep``
+   * - V3
+     - The buffer counted as free once both bursts were issued, so a second
+       snapshot could overwrite W data not yet sent.
+     - medium
+     - The buffer is free only after every W beat of the previous set has
+       been sent.
+     - ``saved_wpp_dep`` (both kinds at one point under W backpressure),
+       ``unit-axi``
+   * - V4
+     - A job restoring a set whose writer failed or never took it decodes
+       stale states with no error.
+     - medium
+     - Completion flags say which sets a job wrote, and the host rule for
+       chained jobs is stated.
+     - ``saved_write_error``, ``saved_notrun_between``
+   * - V5
+     - One address per kind per stream breaks a re-run, because a job may
+       overwrite the set it started from.
+     - medium
+     - The lifetime of a set and the per-job addresses for re-runs are
+       stated; reset leaves sets as they are.
+     - specification rule, ``saved_reset``
+   * - V6
+     - Waiting for every earlier job to end took away the overlap of the
+       next job's setup, and the stated delay left out one memory latency.
+     - medium
+     - The read waits only for pending snapshot writes and for the running
+       job's enabled save address equal to the init address; the delays
+       are restated.
+     - ``saved_interleaved``, ``saved_raw_hazard``
+   * - V7
+     - A snapshot burst whose B never comes held every later saved-set job
+       forever.
+     - low
+     - The bus timeout charges ``ErrBusTimeout`` to the writer and retires
+       the burst.
+     - ``err_bus_timeout`` rule, ``unit-axi``
+   * - V8
+     - Two snapshots at one point cost more than twice one.
+     - low
+     - No fix: the cost (about 90 cycles) is stated, because it occurs at
+       most once per row.
+     - ``saved_wpp_dep`` (measured hold)
+
+The review also asked for outcomes that verification needs, which the
+interface document now gives: the response of an invalid or aborted
+snapshot, the response after the copy completes, bit 7 and the unused
+contexts of a set, when ``snap_pending`` rises and that a copy keeps the
+engine busy, host aborts against a job waiting for its saved-set read,
+descriptor checks of saved-set jobs, overlapping addresses and the job that
+a late timeout is charged to.

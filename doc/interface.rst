@@ -328,16 +328,16 @@ that its bus transactions are charged to.
    * - 7, 8
      - 
      - init address [31:0], [39:32] in word 8 bits [7:0]: the saved set
-       read when ``INIT_SAVED`` is set, 64-byte aligned; ignored otherwise
+       read when ``INIT_SAVED`` is set, 512-byte aligned; ignored otherwise
    * - 9, 10
      - 
      - wavefront save address [31:0], [39:32] in word 10 bits [7:0]: where
-       a ``SnapWpp`` snapshot is written, 64-byte aligned; ignored unless
+       a ``SnapWpp`` snapshot is written, 512-byte aligned; ignored unless
        word 13 bit 0 is set
    * - 11, 12
      - 
      - dependent-slice save address [31:0], [39:32] in word 12 bits [7:0]:
-       where a ``SnapDep`` snapshot is written, 64-byte aligned; ignored
+       where a ``SnapDep`` snapshot is written, 512-byte aligned; ignored
        unless word 13 bit 1 is set
    * - 13
      - [0]
@@ -355,9 +355,10 @@ when the standard is above 1, the init type is above 3 (H.264) or 2
 (H.265), the QP is above 51, the zero count is above 2, the record address
 is not 16-byte aligned, the record length is not a multiple of 16, the field
 flag is set for H.265 or the sign hiding flag for H.264, the decoder slice
-length is 0, ``INIT_SAVED`` is set and the init address is not 64-byte
-aligned, a save kind is enabled and its address is not 64-byte aligned, or a
-reserved bit is set.
+length is 0, ``INIT_SAVED`` is set and the init address is not 512-byte
+aligned, a save kind is enabled and its address is not 512-byte aligned, or
+a reserved bit is set. Init type and QP are checked for every job, also
+one with ``INIT_SAVED``. Saved sets serve H.264 jobs as well.
 
 Table image
 -----------
@@ -521,13 +522,15 @@ that its operation does not use are ignored.
      - ``count`` 1 to 16. Bypass bins; bin ``j`` in ``value[j]``.
      - ``value`` holds the bins
    * - ``SynTerminate``
-     - ``term``. A terminate bin, returned in ``value[0]``. Kind
-       ``TermEndOfSlice`` (end_of_slice_flag, end_of_slice_segment_flag,
-       end_of_sub_stream_one_bit) and ``TermPcm`` (I_PCM mb_type, pcm_flag)
-       accept either value. ``TermMustEnd`` requires 1, and a 0 is
-       ``ErrTermValue``. A 1 of ``TermEndOfSlice`` or ``TermMustEnd`` ends
-       the job: the trailing data is checked and the response is
-       ``RspEnded``.
+     - ``term``, ``save_end``. A terminate bin, returned in ``value[0]``.
+       Kind ``TermEndOfSlice`` (end_of_slice_flag,
+       end_of_slice_segment_flag, end_of_sub_stream_one_bit) and
+       ``TermPcm`` (I_PCM mb_type, pcm_flag) accept either value.
+       ``TermMustEnd`` requires 1, and a 0 is ``ErrTermValue``. A 1 of
+       ``TermEndOfSlice`` or ``TermMustEnd`` ends the job: the trailing data
+       is checked and the response is ``RspEnded``. With ``save_end``, a 1
+       of ``TermEndOfSlice`` first saves the dependent-slice set, as a
+       ``SynSnapshot`` of kind ``SnapDep`` would.
      - ``value[0]`` is the bin; a 1 flushes the engine, and for the two end
        kinds ends the job once the last byte is sent
    * - ``SynUnit``
@@ -551,8 +554,8 @@ that its operation does not use are ignored.
    * - ``SynSnapshot``
      - ``snap`` (``SnapWpp`` or ``SnapDep``). Copies the context states,
        after every earlier bin, and writes them to the job's save address
-       of that kind (see Saved context sets). The response is ``RspOk`` once
-       the copy is taken.
+       of that kind (see Saved context sets). The response is ``RspOk``
+       once the copy is complete.
      - same
    * - ``SynAbort``
      - ``abort_code``. Ends the job with ``ErrParserAbort``.
@@ -643,7 +646,10 @@ Completion records of 32 bytes go to ``CMPL_BASE + 32 * CMPL_HEAD[3:0]``.
      - error code (``slp_err_e``), 0 for success
    * - 0
      - [31:24]
-     - flags: [24] error, [25] overflow (encoder), [26] not run
+     - flags: [24] error, [25] overflow (encoder), [26] not run, [27]
+       wavefront set written, [28] dependent-slice set written (each set
+       when the job wrote at least one set of that kind and every burst of
+       its sets of that kind had an OKAY response)
    * - 1
      - 
      - byte position of the first error. Decoder: slice bytes (as stored)
@@ -755,45 +761,77 @@ Saved context sets
 ------------------
 
 Stored context sets live in memory with their stream. A saved set has the
-layout of an initial-state block of the table image: 512 bytes, byte ``c``
-holding the state of context ``c`` as ``{valMPS, pStateIdx}``, at a 64-byte
-aligned address. The engine keeps no set of its own between jobs, so jobs of
-several streams may be interleaved in the ring in any order.
+layout of an initial-state block of the table image: 512 bytes at a 512-byte
+aligned address, byte ``c`` holding the state of context ``c`` as ``{0,
+valMPS, pStateIdx}``. Every one of the 512 states is written as the active
+bank holds it, including those of contexts that the standard does not use,
+and bit 7 is ignored when a set is read. The engine keeps no set of its own
+between jobs, so jobs of several streams may be interleaved in the ring in
+any order.
 
 A ``SynSnapshot`` request names its kind. ``SnapWpp`` is the wavefront
-storage (the parser takes it after the second CTU of a row) and ``SnapDep``
-the dependent-slice storage (taken at the end of a slice segment, before its
-end_of_slice_segment_flag). The engine copies the active context bank after
-every earlier bin, 16 states per cycle, and writes the set to the job's save
-address of that kind with AXI ID 11. A job may take any number of snapshots
-of either kind, each written in full, in request order. A snapshot of a kind
-that the job's descriptor does not enable ends the job with
-``ErrSnapshotInvalid``. No later request is carried out while the copy is
-taken, so a snapshot holds the syntax port for 36 cycles when the snapshot
-buffer is free. The buffer holds one set, so a second snapshot waits until
-both bursts of the first have been issued. Encoder and decoder behave alike.
+storage, which the parser takes after the second CTU of a row. ``SnapDep`` is
+the dependent-slice storage, the states at the end of a slice segment. A
+decoder parser learns that a segment ends only from the terminate bin, so it
+sets ``save_end`` on the ``TermEndOfSlice`` request of
+end_of_slice_segment_flag, and the engine saves the set when that bin is 1
+(a terminate bin changes no context). The encoder parser may do the same or
+send a ``SnapDep`` snapshot before the bin. The engine copies the active
+context bank after every earlier bin, 16 states per cycle, and writes the
+set to the job's save address of that kind as two 16-beat bursts with AXI
+ID 11. A job may take any number of snapshots of either kind, each written
+in full, in request order. A snapshot of a kind that the job's descriptor
+does not enable ends the job with ``ErrSnapshotInvalid`` and is answered
+``RspAborted``. No later request is carried out while the copy is taken. The
+snapshot buffer holds one set and is free again once every W beat of that
+set has been sent. A snapshot that finds the buffer free holds the syntax
+port for 36 cycles. Two snapshots at one point (a wavefront set and a
+dependent-slice set after the second CTU of a row) hold it for about 90
+cycles, because the second waits for the first set's W beats. Encoder and
+decoder behave alike.
 
 A job whose descriptor sets ``INIT_SAVED`` reads its initial states from the
 init address through the initialization path of the table image (ID 1,
 eight states per cycle into the idle bank). The set it reads holds every
-snapshot write of the jobs before it in the ring: the engine issues the read
-only after every earlier job has ended and every snapshot of those jobs has
-its B response. The job then waits for that read, so it starts about 100
-cycles plus the memory latency later than a table-image job would. The
-engine does not forward a set from its write buffer. The engine does not
-record which job wrote a set, so a set whose write failed is read as memory
-holds it. The host sees that failure in the writing job's completion record.
+snapshot write of the jobs before it in the ring. The engine issues the
+read once no snapshot write is buffered or waiting for its B response and
+the running job, if any, enables no save kind at the init address. A job
+that restores a set that the job just before it saves therefore starts
+later than a table-image job. At 100 cycles of memory latency the delay is
+about 170 cycles after the end of that job for a wavefront set taken in
+mid-job, and about 300 cycles for a dependent-slice set saved at the job's
+end, because the B response of its write comes first. The engine does not
+forward a set from its write buffer.
 
-A snapshot write is charged to the job that took it. An error response is
-``ErrAxiWrite`` of that job, and the job completes only after every one of
-its snapshot writes has its B response, so the error is in its own
-completion record. A read error on a saved set is ``ErrAxiRead`` of the job
-that reads it, which completes ``NotRun``.
+A snapshot write is charged to the job that took it, and the job completes
+only after every one of its snapshot writes has its B response. An error
+response is ``ErrAxiWrite`` of that job. A snapshot burst that stays
+outstanding for ``BUS_TIMEOUT`` cycles is ``ErrBusTimeout`` of that job
+and stops counting as outstanding, so later jobs still run. A read error on
+a saved set is ``ErrAxiRead`` of the job that reads it, which completes
+``NotRun``. The completion flags ``wavefront set written`` and
+``dependent-slice set written`` tell the host which sets a job left. The
+engine does not record which job wrote a set and reads a set as memory
+holds it. A job that restores a set whose writer lacks the flag (the writer
+failed, was not run or never took the snapshot) decodes undefined data, and
+so does every job chained after it, so the host discards them and restarts
+the stream at its next independent slice segment, which uses the table
+image.
 
-A reset abandons a set being written. After a pin reset, or a soft reset
-whose drain cut off a set before both of its bursts were issued, the set at
-that address is undefined, and the host restarts each stream with a
-table-image job.
+A set must stay unchanged until every job that restores it has completed.
+A host that may run a job again (after an encoder overflow, an abort or a
+reset) gives each job its own save addresses, for example a ring of sets per
+stream, because a job may overwrite the set it was initialized from. Save
+addresses must not overlap the table image, the descriptor and completion
+rings, or a slice or record buffer of a job in the ring, because reads of
+those are not ordered against snapshot writes. The outcome of such an
+overlap is undefined.
+
+Resets leave sets in memory as they are. A pin reset abandons a set being
+written. The soft reset drain sends the W data of every issued burst and
+issues no new one, so a set whose bursts were not both issued is cut. A cut
+set is undefined, and the host restarts that stream at its next
+independent slice segment.
 
 Errors
 ------
@@ -938,9 +976,14 @@ Concurrent events
      - charged to the job that took the snapshot, whose completion waits
        for the response; the running job is not affected
    * - ``CTRL.ABORT``, an error or a soft reset during a snapshot copy
-     - a copy that has started completes into the snapshot buffer and is
-       written; the soft reset drain discards a set whose bursts are not yet
-       issued
+     - a copy that has started completes into the snapshot buffer; after
+       an abort or error the set is written, and the soft reset drain
+       discards a set whose bursts are not both issued; the request is
+       answered ``RspAborted``
+   * - ``CTRL.ABORT`` while the head job waits for its saved-set read
+     - no effect, because the job is not yet prepared
+   * - snapshot burst timed out after its job ended
+     - ``ErrBusTimeout`` in that job's completion record
    * - descriptor ring full
      - a ``DESC_TAIL`` write beyond 16 descriptors is ignored
    * - completion ring full

@@ -241,33 +241,38 @@ Saved sets
 A snapshot runs from the port through the context store to a write stream
 of ``slp_job``:
 
-* The port carries out ``SynSnapshot`` once every earlier bin is committed.
-  If the kind is not enabled in ``job_cfg`` (``save_en``), it reports
-  ``ErrSnapshotInvalid``. Otherwise it raises ``snap_valid_o`` with
-  ``snap_kind_o`` until ``snap_ready_i``, then carries out no later request
-  while ``snap_busy_i`` is high, and answers ``RspOk``. The port may drop
-  ``snap_valid_o`` before it is taken on ``abort_i`` or ``drain_i``, which is
-  the one exception to the stable-valid rule.
+* The port carries out ``SynSnapshot``, and a ``TermEndOfSlice`` request
+  with ``save_end`` whose bin is 1 (kind ``SnapDep``), once every earlier
+  bin is committed. If the kind is not enabled in ``job_cfg``
+  (``save_en``), it reports ``ErrSnapshotInvalid``. Otherwise it raises
+  ``snap_valid_o`` with ``snap_kind_o`` until ``snap_ready_i``, then
+  carries out no later request while ``snap_busy_i`` is high, and answers.
+  The port may drop ``snap_valid_o`` before it is taken on ``abort_i`` or
+  ``drain_i``, which is the one exception to the stable-valid rule. Its
+  ``idle_o`` is low while a copy is busy.
 * ``slp_ctx`` takes a copy (``snap_ready_o``) only when the snapshot write
-  stream can take a whole set and its command (``snap_room_i``). It then
-  reads the active bank 16 states per cycle, one beat of the saved-set
-  layout each, and hands the 32 beats to the stream on consecutive cycles
-  with ``last`` on the final one. ``snap_busy_o`` is high from the cycle after
-  the copy is taken until the last beat is sent. A copy that has started
-  always completes, so the stream never holds part of a set.
+  stream is free (``snap_room_i``: the previous set's W beats have all been
+  sent and a command can be queued). It then reads the active bank 16
+  states per cycle, one beat of the saved-set layout each, and hands the 32
+  beats to the stream on consecutive cycles with ``last`` on the final one.
+  ``snap_busy_o`` is high from the cycle after the copy is taken until the
+  last beat is sent. A copy that has started always completes, so the
+  stream never holds part of a set, and the engine is not idle while it
+  runs.
 * ``slp_job`` issues the write command (``WrSnap``: the save address of the
   kind, 512 bytes, the running job's slot) in the cycle the copy is taken.
-  The stream writes each set as two 16-beat bursts with ID 11, and its
-  B responses count toward the job's completion like every data write.
-  ``snap_pending`` is high while any set is buffered or has a burst without
-  its B response.
+  The stream writes each set as two 16-beat bursts with ID 11, and its B
+  responses count toward the job's completion like every data write.
+  ``snap_pending`` rises in the cycle the copy is taken and stays high
+  while any set is buffered or has a burst without its B response. A burst
+  retired by the bus timeout no longer counts.
 * A job with ``INIT_SAVED`` is prepared like a table-image job, except that
-  its 32 init beats come from the init address, and ``slp_job`` issues that
-  read only once no earlier job is running or waiting to end and
-  ``snap_pending`` is low.
+  its 32 init beats come from the init address. ``slp_job`` issues that read
+  once ``snap_pending`` is low and the running job, if any, has no enabled
+  save address equal to the init address.
 
 The copy takes 32 cycles plus the handshake, 36 cycles from the request
-reaching the head of the port's queue to its response when the buffer is
+reaching the head of the port's queue to its response when the stream is
 free.
 
 Table load

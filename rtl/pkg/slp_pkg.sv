@@ -212,7 +212,7 @@ package slp_pkg;
   localparam int unsigned SnapKinds = 2;
   localparam int unsigned SnapBytes = NumCtx;
   localparam int unsigned SnapBeats = SnapBytes / BeatBytes;
-  localparam int unsigned SavedAlignBits = 6;
+  localparam int unsigned SavedAlignBits = 9;
 
   typedef enum logic {
     SnapWpp = 1'b0,
@@ -247,6 +247,8 @@ package slp_pkg;
   localparam int unsigned CmplFlagError = 0;
   localparam int unsigned CmplFlagOverflow = 1;
   localparam int unsigned CmplFlagNotRun = 2;
+  localparam int unsigned CmplFlagWppSaved = 3;
+  localparam int unsigned CmplFlagDepSaved = 4;
 
   typedef struct packed {
     logic [31:0] cycles;
@@ -350,6 +352,7 @@ package slp_pkg;
     slp_resid_t resid;
     slp_err_e abort_code;
     slp_snap_e snap;
+    logic save_end;
   } slp_syn_req_t;
 
   typedef struct packed {

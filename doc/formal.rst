@@ -1,7 +1,7 @@
 Formal verification
 ===================
 
-Five units are proved with SymbiYosys, each in its own folder under
+Six units are proved with SymbiYosys, each in its own folder under
 ``formal/``. A folder holds the SymbiYosys job, a harness module that
 instantiates the unit and states its properties, and a bind file that states
 the same properties as concurrent assertions for simulation. The harness
@@ -51,7 +51,7 @@ Results
 -------
 
 Times are for one task at a time on one machine. All tasks together take
-about three and a half minutes.
+about four minutes.
 
 .. list-table::
    :header-rows: 1
@@ -66,10 +66,10 @@ about three and a half minutes.
      - abc PDR, unbounded
      - proved in 8 s, 3 covers reached by step 12
    * - ``port_dec``
-     - ``slp_port_dec``, as built
+     - ``slp_port_dec`` with ``slp_port_front``, as built
      - k-induction, depth 10, yices
-     - proved in 30 s; the task without a soft reset in the begin
-       handshake proved in 29 s; 6 covers reached by step 14
+     - proved in 58 s; the task without a soft reset in the begin
+       handshake proved in 55 s; 6 covers reached by step 14
    * - ``nbr``
      - ``slp_nbr`` with a model of the macro
      - k-induction, depth 10, yices
@@ -82,6 +82,11 @@ about three and a half minutes.
      - ``slp_axi`` with all its streams
      - k-induction, depth 2, yices
      - proved in 14 s, 7 covers reached by step 14 in 62 s
+   * - ``arith_wr``
+     - ``slp_arith_dec`` and ``slp_arith_enc``, free table rows
+     - k-induction, depth 8, yices
+     - proved in 15 s (decoder) and 3 s (encoder), 2 covers each reached
+       by step 4
 
 FIFO
 ----
@@ -113,7 +118,9 @@ requester has in flight. The properties are these:
   every accepted request gets exactly one response, in request order;
 * the two walks are never granted in one cycle, the port's own request is
   accepted only while no walk result is in flight and a walk request only while
-  no own result is, and a walk request reaches the engine unchanged.
+  no own result is, and a walk request reaches the engine unchanged;
+* ``stall_cause_o`` has exactly one bit set while ``job_active_i`` is high and
+  none otherwise.
 
 The contracts assumed of the neighbors are these:
 
@@ -210,6 +217,31 @@ of a burst is complete, and to hold B with its payload while ``axi_bready_o``
 is low. The stream commands, their data, ``drain_i`` and the bus timeout are
 free. The number of R beats per burst, the data, WSTRB, the packets on the
 stream side, timeouts and error reports are not covered.
+
+Context writes
+--------------
+
+The job proves for each engine that ``ctx_wr_o[0]`` and ``ctx_wr_o[1]`` never
+write one context in the same cycle, so the context store's rule that port 1
+wins is never needed. Every input is free, including requests whose second
+bin names the first bin's context by index, and the harness starts in reset.
+The extended rows are replaced by ``rows_free.sv``, whose outputs the job
+leaves undriven and sets free in every cycle, so the proof holds for any
+table contents and load timing.
+
+In the decoder the property rests on the context stage turning a
+``NextIndex`` on the first bin's context into a same-context pair. The
+harness adds one auxiliary invariant: while a group is held, a second
+context written by index differs from the first. In the encoder the second
+port writes only when the two contexts differ, so the property holds in
+every state. The cover tasks show both ports writing in one cycle, a
+same-index request reaching the decode stage (decoder) and a same-context
+pair writing once (encoder). With the context stage's conversion removed the
+decoder task fails at step 4, so the proof is not vacuous.
+
+The concurrent form is the assertion ``one_write_per_context`` in
+``slp_arith_ctx_dec`` and ``slp_arith_enc`` itself, which every simulation of
+the engines checks, so the job has no bind file.
 
 Simulation
 ----------

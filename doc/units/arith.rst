@@ -39,7 +39,7 @@ ends, and stays low after a load with an ``err`` beat or with ``last`` before
 the 24th beat. A new ``tbl_load_i`` restarts the load. It must not arrive
 while a job is in the engine.
 
-.. list-table:: Row of state ``p`` (108 bits)
+.. list-table:: Row of state ``p`` (``slp_ext_row_t``, 108 bits)
    :header-rows: 1
 
    * - Field
@@ -82,8 +82,8 @@ the state after bin A and both successors of the second bin's state), from
 successor indices held in registers. The decisions then select among these
 rows and the freshly read ones, so a context is forwarded between
 consecutive groups, including two-bin groups on one context, without a
-lookup after a decision and without a stall. ``stall_forward_o`` is always
-low.
+lookup after a decision and without a stall. The engine therefore has no
+forwarding stall output.
 
 Decoder bit window
 ------------------
@@ -93,7 +93,10 @@ previous cycle, from a register. The decode stage reads the window past those
 bits, so the window shifts by a registered amount. ``win_bitpos_i`` is
 corrected by the same count for raw alignment. A group issues when the window
 holds the bits given below beyond the owed ones, or when ``win_final_i`` is
-high. Otherwise it waits with ``stall_window_o`` high.
+high. Otherwise it waits with ``stall_window_o`` high. ``stall_init_o`` is
+high while the engine waits for its initial offset and while a raw group with
+``raw_reinit`` is in the decode stage. The port turns both into the job's
+stall cause.
 
 .. list-table::
    :header-rows: 1
@@ -213,6 +216,10 @@ resolves. A word is sent only when it holds bits or flags.
    * - terminate bin of 1, ``TermPcm``
      - the flush, without flags
 
+``stall_window_o`` is high while the queue is full or the code stage waits
+for the output stage. The queue fills only while the code stage waits, so the
+cycle after such a wait still counts.
+
 Regular bins are ``value[0]`` and ``value[1]``, bypass bin ``j`` is
 ``value[j]``, and raw bits run from ``value[count-1]``. A raw request with
 ``raw_reinit`` resets range, low and the first-bit flag after its bits. The
@@ -262,6 +269,53 @@ The extended rows are 6,912 of the decoder's 7,387 registers. With wires
 estimated from the area and no repair, the 3.0 ns builds show -50 ps
 (decoder) and -73 ps (encoder) on the same paths.
 
+Cover properties
+----------------
+
+Each cover is written with ``SLP_COVER``. The simulator prints its hit count
+at the end of every run (``cover <instance>.<name> hits <n>``), and
+Verilator records it in its coverage data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Name
+     - Module
+     - Event
+   * - ``cover_next_same``
+     - ``slp_arith_ctx_dec``
+     - a group commits a second bin on the first bin's context
+   * - ``cover_forward_one_ctx``
+     - ``slp_arith_ctx_dec``
+     - a request loads the first context of the group that commits in the
+       same cycle, so the new state is forwarded
+   * - ``cover_window_empty_wait``
+     - ``slp_arith_dec``
+     - a group waits for bits while the window holds none beyond those
+       already taken
+   * - ``cover_same_pair``
+     - ``slp_arith_enc``
+     - a regular pair on one context is coded
+   * - ``cover_forward_one_ctx``
+     - ``slp_arith_enc``
+     - the queue head reads the first context of the group being coded
+   * - ``cover_run_past_word``
+     - ``slp_arith_out_enc``
+     - the outstanding count exceeds one 64-bit word
+   * - ``cover_carry_long_run``
+     - ``slp_arith_out_enc``
+     - a resolved 1 (a carry) ends a run longer than one word
+
+``make unit-arith`` reaches all seven. Every top-level test of the simulator
+list reaches the four covers of the context stages except
+``long_outstanding``, which reaches the two of the output stage instead. No
+top-level test empties the window under a waiting group.
+
+The two write ports never name one context in one cycle. The formal job
+``arith_wr`` proves it for both engines (see the formal verification
+document), and ``one_write_per_context`` asserts it in every simulation.
+
 Verification
 ------------
 
@@ -277,8 +331,13 @@ window position and the counters are compared. Runs with a full window and
 no gaps require one acceptance per cycle on same-context pairs and on hot
 pools of two and three contexts. Cut streams, initial and re-initialized
 offsets of 511, an abort and an engine reset in mid-job (with a table load in
-the first cycle after the reset) check the error and recovery paths.
+the first cycle after the reset) check the error and recovery paths. A window
+that refills one or two bits at a time runs empty under waiting groups. Every
+refusal of a request must be explained by ``stall_window_o``,
+``stall_init_o``, an abort or a range error in the next cycle, or the run
+fails with a hazard stall.
 
 The encoder bench compares every packed bit and every context write with the
 behavioral encoder under packer backpressure, including outstanding runs of
-about 700 bits, and repeats the abort and reset checks.
+about 700 bits, and repeats the abort and reset checks. Every refusal of a
+watched request must come with ``stall_window_o``.

@@ -8,6 +8,29 @@ residual blocks for the walk of the job's standard and answer every request
 in request order. The engine request channel is shared with the walks
 through a multiplexer in the port.
 
+Both variants instantiate ``slp_port_front``, which holds every part that the
+two have in common. The variant files keep only what differs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``slp_port_front``
+     - input queue, request checks, job states, issue stage, reorder buffer,
+       response register, residual queue, bin request multiplexer, stall
+       cause
+   * - ``slp_port_dec``
+     - own ``slp_bin_req_t`` requests, the queue of own requests awaiting
+       results, the results written into the reorder buffer, the ownership
+       of the engine between own and walk requests, the terminate wait and
+       ``trail_check_o``
+   * - ``slp_port_enc``
+     - own ``slp_enc_bin_t`` requests with their values, the echoed
+       response values, the completion of a long bypass request at its last
+       group, the ``TermMustEnd`` value check
+
 Structure
 ---------
 
@@ -202,6 +225,80 @@ Outputs for the job unit
      - residual requests of the job taken by the walk, plus one rejected
        with ``ErrRequest``; cleared by ``job_start_i``
 
+Stall causes
+------------
+
+The port drives ``stall_cause_o`` (``slp_stall_t``) combinationally from the
+signals of the same cycle. While ``job_active_i`` is high exactly one bit is
+set, chosen by the first row of this table that holds. Otherwise the output
+is zero. An assertion checks both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Bit
+     - Condition in the port
+   * - ``issue``
+     - ``bin_req_valid_o`` and ``bin_req_ready_i`` are high and ``abort_i``
+       is low
+   * - ``window``
+     - ``eng_window_i``: the decoder engine holds a group because the window
+       has too few bits, or the encoder engine holds one because the packer
+       takes no word (its queue is full, or its code stage waits)
+   * - ``forward``
+     - never set, because neither engine stalls for a context hazard
+   * - ``memory``
+     - ``mem_wait_i`` from ``slp_job`` (``wait_mem_o``)
+   * - ``init``
+     - ``eng_init_i`` (the decoder engine waits for its initial offset or
+       carries out a re-initialization after raw bits), or the cycle of
+       ``job_start_i``
+   * - ``walk``
+     - a residual block is queued or being walked
+   * - ``syntax``
+     - every other cycle of the job
+
+The ``syntax`` bit also takes the few cycles that no other cause names: the
+engine latency of a syntax bin whose result the port waits for, the wait for
+the trailing check or the last output byte after the terminate bin, the drain
+of an aborted job and the cycle of ``job_end_o``. The encoder has no
+initialization wait, so its port ties ``eng_init_i`` low.
+
+Measured on the throughput tests (``make build/tb/sim-dec/perf_dec.res`` and
+``make build/tb/sim-enc/perf_enc.res``, seed 1), in cycles of active jobs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Active
+     - issue
+     - window
+     - forward
+     - memory
+     - init
+     - walk
+     - syntax
+   * - ``perf_dec``
+     - 116,126
+     - 100,988
+     - 0
+     - 0
+     - 0
+     - 52
+     - 14,958
+     - 128
+   * - ``perf_enc``
+     - 81,642
+     - 80,956
+     - 0
+     - 0
+     - 0
+     - 16
+     - 491
+     - 179
+
 Verification
 ------------
 
@@ -215,4 +312,7 @@ and a reset followed by requests. The drain starts with the last job running,
 in its ``begin_o`` cycle (the sequencer then withholds ``job_start_i``) or in
 its ``job_start_i`` cycle, chosen by the seed. The test checks that no request
 is accepted during the drain and that ``idle_o`` stays low while a response
-is owed. Expected responses come from the test's own job scripts.
+is owed. Expected responses come from the test's own job scripts. The
+engine's window and initialization flags and the job unit's memory wait are
+driven at random, and the stall cause is checked against the priority above
+in every cycle, with ``walk`` and ``syntax`` checked only as the remainder.

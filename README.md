@@ -130,8 +130,9 @@ found by review, with its reason.
 - `ErrLastPos` cannot be reached from a bitstream, because the last-position
   binarization bounds the position; the check stays as a guard and has no
   test.
-- The stall-cause counters of the throughput tests read zero throughout; it
-  has not been checked that they count.
+- Both top levels drive `stall_cause` with one cause per cycle of a job, but
+  the throughput tests' stall probe still reads the older per-unit stall
+  nets, whose engine stalls are zero in those tests.
 - H.264 walks reach about 0.5 (decoder) and 0.9 (encoder) bins per cycle in
   their unit tests; no H.264 throughput is specified.
 - After a bus time-out the lost transaction may still arrive later; the host
@@ -139,7 +140,4 @@ found by review, with its reason.
 - 16-bit terminate and block counts of the completion record saturate on
   very large H.264 slices.
 - `rtl/hevc/slp_hevc_dec_req.sv` has about 800 lines, above the 600-line
-  split guide, and the two syntax port variants repeat about 300 lines of
-  reorder logic.
-- The extended-row type is declared locally in three arithmetic modules
-  instead of the shared package.
+  split guide.

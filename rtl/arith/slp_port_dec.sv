@@ -343,7 +343,7 @@ module slp_port_dec
 
   assign trail_check_o = trail_q;
   assign unused_req = ^{in_req.tag, in_req.value, in_req.unit, in_req.resid, in_req.abort_code,
-                        in_req.snap};
+                        in_req.snap, in_req.save_end};
 
   // checks
   `SLP_ASSERT(

@@ -227,6 +227,6 @@ module slp_port_enc
   end
 
   assign unused_req = ^{in_req.tag, in_req.unit, in_req.resid, in_req.abort_code, in_req.snap,
-                        unused_running, unused_kill, unused_walk_accept, unused_upd_op};
+                        in_req.save_end, unused_running, unused_kill, unused_walk_accept, unused_upd_op};
 
 endmodule

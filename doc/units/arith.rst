@@ -273,8 +273,9 @@ Cover properties
 ----------------
 
 Each cover is written with ``SLP_COVER``. The simulator prints its hit count
-at the end of every run (``cover <instance>.<name> hits <n>``), and
-Verilator records it in its coverage data.
+at the end of every run (``cover <instance>.<name> hits <n>``). Verilator
+keeps covers only in the runs of ``make coverage`` and records them in its
+coverage data.
 
 .. list-table::
    :header-rows: 1

@@ -68,8 +68,8 @@ about four minutes.
    * - ``port_dec``
      - ``slp_port_dec`` with ``slp_port_front``, as built
      - k-induction, depth 10, yices
-     - proved in 58 s; the task without a soft reset in the begin
-       handshake proved in 55 s; 6 covers reached by step 14
+     - proved in 13 s; the task without a soft reset in the begin
+       handshake proved in 12 s; 6 covers reached by step 14
    * - ``nbr``
      - ``slp_nbr`` with a model of the macro
      - k-induction, depth 10, yices
@@ -85,7 +85,7 @@ about four minutes.
    * - ``arith_wr``
      - ``slp_arith_dec`` and ``slp_arith_enc``, free table rows
      - k-induction, depth 8, yices
-     - proved in 15 s (decoder) and 3 s (encoder), 2 covers each reached
+     - proved in 12 s (decoder) and 3 s (encoder), 2 covers each reached
        by step 4
 
 FIFO

@@ -18,10 +18,10 @@ enc_cover: depth 12
 smtbmc yices
 
 [script]
-dec: read_slang -I . slp_pkg.sv slp_fifo.sv rows_free.sv slp_arith_pair_dec.sv slp_arith_bypass_dec.sv slp_arith_ctx_dec.sv slp_arith_dec.sv arith_wr_dec_props.sv --top arith_wr_dec_props
-dec_cover: read_slang -I . slp_pkg.sv slp_fifo.sv rows_free.sv slp_arith_pair_dec.sv slp_arith_bypass_dec.sv slp_arith_ctx_dec.sv slp_arith_dec.sv arith_wr_dec_props.sv --top arith_wr_dec_props
-enc: read_slang -I . slp_pkg.sv slp_fifo.sv rows_free.sv slp_arith_code_enc.sv slp_arith_out_enc.sv slp_arith_enc.sv arith_wr_enc_props.sv --top arith_wr_enc_props
-enc_cover: read_slang -I . slp_pkg.sv slp_fifo.sv rows_free.sv slp_arith_code_enc.sv slp_arith_out_enc.sv slp_arith_enc.sv arith_wr_enc_props.sv --top arith_wr_enc_props
+dec: read_slang -I . slp_pkg.sv slp_fifo.sv rows_free.sv arith_wr_check.sv slp_arith_pair_dec.sv slp_arith_bypass_dec.sv slp_arith_ctx_dec.sv slp_arith_dec.sv arith_wr_dec_props.sv --top arith_wr_dec_props
+dec_cover: read_slang -I . slp_pkg.sv slp_fifo.sv rows_free.sv arith_wr_check.sv slp_arith_pair_dec.sv slp_arith_bypass_dec.sv slp_arith_ctx_dec.sv slp_arith_dec.sv arith_wr_dec_props.sv --top arith_wr_dec_props
+enc: read_slang -I . slp_pkg.sv slp_fifo.sv rows_free.sv arith_wr_check.sv slp_arith_code_enc.sv slp_arith_out_enc.sv slp_arith_enc.sv arith_wr_enc_props.sv --top arith_wr_enc_props
+enc_cover: read_slang -I . slp_pkg.sv slp_fifo.sv rows_free.sv arith_wr_check.sv slp_arith_code_enc.sv slp_arith_out_enc.sv slp_arith_enc.sv arith_wr_enc_props.sv --top arith_wr_enc_props
 dec: prep -top arith_wr_dec_props
 dec_cover: prep -top arith_wr_dec_props
 enc: prep -top arith_wr_enc_props
@@ -41,5 +41,6 @@ setundef -undriven -anyseq
 ../../rtl/arith/slp_arith_out_enc.sv
 ../../rtl/arith/slp_arith_enc.sv
 rows_free.sv
+arith_wr_check.sv
 arith_wr_dec_props.sv
 arith_wr_enc_props.sv

@@ -67,51 +67,34 @@ module arith_wr_dec_props
       .idle_o        (idle)
   );
 
-  // start in reset
-  logic first_cycle_q = 1'b1;
+  logic checking;
 
+  arith_wr_check u_check (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .ctx_wr_i  (ctx_wr),
+      .checking_o(checking)
+  );
+
+  // auxiliary invariant: a held group writes its second context only if it differs
   always_ff @(posedge clk_i) begin
-    first_cycle_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_cycle_q) begin
-      assume (!rst_ni);
-    end
-  end
-
-  logic both_write;
-
-  assign both_write = ctx_wr[0].valid && ctx_wr[1].valid;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_ni && !first_cycle_q) begin
-      // the two write ports never name one context
-      if (both_write) begin
-        assert (ctx_wr[0].addr != ctx_wr[1].addr);
-      end
-
-      // auxiliary invariant: a held group writes its second context only if it differs
-      if (u_dut.grp_valid_q) begin
-        for (int v = 0; v < 2; v++) begin
-          if (u_dut.u_ctx.mode_q[v] == NextIndex) begin
-            assert (u_dut.u_ctx.b_ctx_q[v] != u_dut.u_ctx.a_ctx_q);
-          end
+    if (checking && u_dut.grp_valid_q) begin
+      for (int v = 0; v < 2; v++) begin
+        if (u_dut.u_ctx.mode_q[v] == NextIndex) begin
+          assert (u_dut.u_ctx.b_ctx_q[v] != u_dut.u_ctx.a_ctx_q);
         end
       end
     end
   end
 
-  // the property is not vacuous: both ports write in one cycle, also after a second bin named
-  // by index on the first bin's context
+  // a second bin named by index on the first bin's context reaches the decode stage
   logic same_index_q;
 
   always_ff @(posedge clk_i) begin
     same_index_q <= req_valid_i && req_ready && !abort_i && (req_i.kind == BinRegular) &&
         (req_i.sel == SelNone) && (req_i.next[0][0] == NextIndex) &&
         (req_i.ctx_b[0] == req_i.ctx_a[0]);
-    if (rst_ni && !first_cycle_q) begin
-      cover (both_write);
+    if (checking) begin
       cover (same_index_q && ctx_wr[0].valid);
     end
   end

@@ -59,32 +59,18 @@ module arith_wr_enc_props
       .idle_o        (idle)
   );
 
-  // start in reset
-  logic first_cycle_q = 1'b1;
+  logic checking;
 
+  arith_wr_check u_check (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .ctx_wr_i  (ctx_wr),
+      .checking_o(checking)
+  );
+
+  // a same-context pair writes once
   always_ff @(posedge clk_i) begin
-    first_cycle_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_cycle_q) begin
-      assume (!rst_ni);
-    end
-  end
-
-  logic both_write;
-
-  assign both_write = ctx_wr[0].valid && ctx_wr[1].valid;
-
-  always_ff @(posedge clk_i) begin
-    if (rst_ni && !first_cycle_q) begin
-      // the two write ports never name one context
-      if (both_write) begin
-        assert (ctx_wr[0].addr != ctx_wr[1].addr);
-      end
-
-      // the property is not vacuous, and a same-context pair writes once
-      cover (both_write);
+    if (checking) begin
       cover (ctx_wr[0].valid && u_dut.grp_same);
     end
   end

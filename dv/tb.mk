@@ -24,6 +24,7 @@ TB_FILES := \
 	dv/tests/slp_test_reset.sv \
 	dv/tests/slp_test_perf.sv \
 	dv/tests/slp_test_enc.sv \
+	dv/tests/slp_test_perf_avc.sv \
 	dv/tb/tb_top.sv
 TB_INCS := +incdir+rtl/include +incdir+dv/model +incdir+dv/tb
 TB_C := dv/tb/slp_regs_dpi.c
@@ -46,6 +47,8 @@ TB_TESTS_BOTH := smoke regs regs_header random thesis avc_ctx hevc_sizes sign_hi
 TB_TESTS_dec := $(TB_TESTS_BOTH) err_arith_range err_egk_prefix err_level_range err_underrun \
 	err_trailing err_term_value err_record_overflow corrupt perf_dec
 TB_TESTS_enc := $(TB_TESTS_BOTH) enc_random enc_roundtrip enc_capacity enc_record_errors perf_enc
+TB_TESTS_dec += perf_avc_dec
+TB_TESTS_enc += perf_avc_enc
 
 # the regular list runs a tenth of the corruption campaign; make corrupt runs all of it
 TB_ARGS_corrupt ?= +JOBS=100

@@ -44,7 +44,6 @@ module slp_avc_dec
     WalkIdle,
     WalkCbf,
     WalkSig0,
-    WalkSigWait,
     WalkSig,
     WalkPrefix0,
     WalkPrefix,
@@ -88,14 +87,12 @@ module slp_avc_dec
   logic field_q;
   idx_t last_idx_q;
   idx_t pos_q;
-  idx_t pos_e;
   idx_t pos_d;
   logic [15:0] map_q;
-  logic [15:0] map_e;
-  logic [15:0] map_d;
   idx_t lvl_q;
-  idx_t lvl_e;
   idx_t lvl_d;
+  logic ended_q;
+  idx_t end_src_q;
   logic [2:0] grp_q;
   logic [2:0] grp_e;
   logic [2:0] grp_d;
@@ -106,6 +103,9 @@ module slp_avc_dec
   logic [CtxW-1:0] last_base_q;
   logic [CtxW-1:0] abs_base_q;
   logic [CtxW-1:0] prefix_ctx_q;
+  logic odd_q;
+  logic odd_e;
+  logic odd_d;
   logic hold_q;
   logic halt_q;
 
@@ -138,6 +138,11 @@ module slp_avc_dec
   logic accept;
   logic res_take;
   logic sig_res;
+  logic pfx_res;
+  logic sig_ends;
+  logic anchor_known;
+  logic anchor_ended;
+  logic cbf_zero;
   logic pfx_end;
   logic [3:0] pfx_total;
   logic un_end;
@@ -154,10 +159,8 @@ module slp_avc_dec
   logic [2:0] group_bins;
   logic [2:0] gt1_cap;
   logic [2:0] eq1_inc;
-  logic [CtxW-1:0] sig_ctx_here;
-  logic [CtxW-1:0] sig_ctx_next;
-  logic [CtxW-1:0] last_ctx_here;
-  logic [CtxW-1:0] last_ctx_next;
+  logic [CtxW-1:0] sig_ctx;
+  logic [CtxW-1:0] last_ctx;
   logic unused_inputs;
   logic fin_valid;
   logic [14:0] fin_suffix;
@@ -191,12 +194,20 @@ module slp_avc_dec
 
   assign res_take = bin_res_valid_i && desc_valid && !halt_q && !abort_i;
 
+  // a significance request that follows the end of the map carried the first prefix bin
+  assign sig_res = res_take && desc_head.kind == DescSig && !ended_q;
+  assign pfx_res = res_take && !bin_res_i.dropped &&
+      (desc_head.kind == DescPrefix || (desc_head.kind == DescSig && ended_q));
+  assign sig_ends = sig_res && !bin_res_i.dropped &&
+      ((bin_res_i.count == 3'd2 && bin_res_i.value[1]) || desc_head.slot + 4'd1 == last_idx_q);
+
   always_comb begin
-    logic [3:0] added;
-    added = (bin_res_i.count == 3'd2) ? 4'd1 + 4'(bin_res_i.value[1]) : 4'd0;
-    pfx_total = pfx_q + added;
-    pfx_end = res_take && desc_head.kind == DescPrefix && !bin_res_i.dropped &&
-        (bin_res_i.count != 3'd2 || !bin_res_i.value[1] || pfx_total == 4'(AvcPrefixMax));
+    logic two;
+    logic last_bin;
+    two = (bin_res_i.count == 3'd2);
+    last_bin = two ? bin_res_i.value[1] : bin_res_i.value[0];
+    pfx_total = pfx_q + 4'(bin_res_i.value[0]) + 4'(two && bin_res_i.value[1]);
+    pfx_end = pfx_res && (!last_bin || pfx_total == 4'(AvcPrefixMax));
   end
 
   // a unary group commits up to and including its first 0
@@ -209,7 +220,6 @@ module slp_avc_dec
     un_end = res_take && desc_head.kind == DescUnary && !bin_res_i.dropped && ended;
   end
 
-  assign sig_res   = res_take && desc_head.kind == DescSig;
   assign store_cbf = res_take && desc_head.kind == DescCbf;
 
   // coefficient completion at its sign
@@ -284,14 +294,12 @@ module slp_avc_dec
       end else begin
         if (accept && st_e == WalkPrefix0) begin
           pfx_ended_q <= 1'b0;
-        end
-        if (accept && st_e == WalkUnary && grp_e == 3'd0) begin
-          un_ended_q <= 1'b0;
+          un_ended_q  <= 1'b0;
         end
         if (store_cbf) begin
           cbf_q <= bin_res_i.value[0];
         end
-        if (res_take && desc_head.kind == DescPrefix && !bin_res_i.dropped) begin
+        if (pfx_res) begin
           pfx_q <= pfx_total;
         end
         if (pfx_end) begin
@@ -326,8 +334,8 @@ module slp_avc_dec
 
   // issue
 
-  assign rest = map_e & ((16'd1 << lvl_e) - 16'd1);
-  assign slot = coef_slot(blk_q.cat, field_q, lvl_e);
+  assign rest = map_q & ((16'd1 << lvl_q) - 16'd1);
+  assign slot = coef_slot(blk_q.cat, field_q, lvl_q);
   assign group_bins = (left_e > 5'd4) ? 3'd4 : left_e[2:0];
 
   // numDecodAbsLevelEq1 and numDecodAbsLevelGt1 as the prefix contexts see them
@@ -339,38 +347,38 @@ module slp_avc_dec
     gt1_cap = (gt1_q > limit) ? limit : gt1_q;
   end
 
-  // contexts of the current and the next list index, both from registers
-  assign sig_ctx_here  = sig_base_q + CtxW'(sig_inc(blk_q.cat, pos_q));
-  assign sig_ctx_next  = sig_base_q + CtxW'(sig_inc(blk_q.cat, pos_q + 4'd1));
-  assign last_ctx_here = last_base_q + CtxW'(sig_inc(blk_q.cat, pos_q));
-  assign last_ctx_next = last_base_q + CtxW'(sig_inc(blk_q.cat, pos_q + 4'd1));
+  assign sig_ctx = sig_base_q + CtxW'(sig_inc(blk_q.cat, pos_q));
+  assign last_ctx = last_base_q + CtxW'(sig_inc(blk_q.cat, pos_q));
+
+  // The request for list index pos_q is sent once the result two requests back is in
+  // (the flag for pos_q 1). Only the previous request may then be in flight.
+  assign anchor_known = (desc_count <= DescCountW'(1)) ||
+      (desc_count == DescCountW'(2) && res_take);
+  assign cbf_zero = (pos_q == 4'd1) && (store_cbf ? !bin_res_i.value[0] : !cbf_q);
+
+  always_comb begin
+    idx_t source;
+    source = sig_ends ? desc_head.slot : end_src_q;
+    anchor_ended = (ended_q || sig_ends) && (source == pos_q - 4'd2);
+  end
 
   // decisions that wait for a result take it in the cycle it arrives
   always_comb begin
     st_e   = st_q;
-    pos_e  = pos_q;
-    map_e  = map_q;
-    lvl_e  = lvl_q;
     grp_e  = grp_q;
     left_e = left_q;
+    odd_e  = odd_q;
     unique case (st_q)
-      WalkSigWait: begin
-        if (sig_res) begin
-          if (bin_res_i.dropped) begin
+      WalkSig: begin
+        if (anchor_known) begin
+          if (cbf_zero) begin
             st_e = WalkDone;
-          end else if (bin_res_i.count == 3'd2 && bin_res_i.value[1]) begin
-            map_e[pos_q] = 1'b1;
-            lvl_e = pos_q;
+          end else if (anchor_ended) begin
+            st_e  = WalkPrefix;
+            grp_e = 3'd1;
+            odd_e = 1'b1;
+          end else if (pos_q == last_idx_q) begin
             st_e = WalkPrefix0;
-          end else if (pos_q + 4'd1 == last_idx_q) begin
-            map_e[pos_q] = (bin_res_i.count == 3'd2);
-            map_e[last_idx_q] = 1'b1;
-            lvl_e = last_idx_q;
-            st_e = WalkPrefix0;
-          end else begin
-            map_e[pos_q] = (bin_res_i.count == 3'd2);
-            pos_e = pos_q + 4'd1;
-            st_e = WalkSig;
           end
         end
       end
@@ -387,6 +395,9 @@ module slp_avc_dec
       end
       WalkUnary: begin
         if (hold_q) begin
+        end else if ((pfx_ended_q && pfx_q != 4'(AvcPrefixMax)) ||
+                     (pfx_end && pfx_total != 4'(AvcPrefixMax))) begin
+          st_e = WalkSign;
         end else if (un_ended_q) begin
           st_e   = WalkSuffix;
           left_e = 5'(k_q) + 5'd1;
@@ -424,14 +435,26 @@ module slp_avc_dec
         bin_req_o.ctx_a[0] = CtxW'(AvcCbfOffset) + cbf_offset(blk_q.cat) + CtxW'(cbf_inc);
         desc_in.kind = DescCbf;
       end
-      WalkSig0, WalkSig: begin
+      WalkSig0: begin
         bin_req_valid_o = 1'b1;
-        bin_req_o.cond = (st_e == WalkSig0) ? CondOnes : CondAlways;
-        bin_req_o.ctx_a[0] = (pos_e == pos_q) ? sig_ctx_here : sig_ctx_next;
-        bin_req_o.ctx_b[1] = (pos_e == pos_q) ? last_ctx_here : last_ctx_next;
+        bin_req_o.cond = CondOnes;
+        bin_req_o.ctx_a[0] = sig_ctx;
+        bin_req_o.ctx_b[1] = last_ctx;
         bin_req_o.next[0][1] = NextIndex;
-        bin_req_o.next[1][1] = NextIndex;
         desc_in.kind = DescSig;
+        desc_in.slot = pos_q;
+      end
+      WalkSig: begin
+        // if the previous request ended the map, this one is bin 0 of the first level
+        bin_req_valid_o = anchor_known;
+        bin_req_o.sel = SelLast;
+        bin_req_o.ctx_a[0] = sig_ctx;
+        bin_req_o.ctx_a[1] = abs_base_q + CtxW'(1);
+        bin_req_o.ctx_b[0] = last_ctx;
+        bin_req_o.ctx_b[1] = last_ctx;
+        bin_req_o.next[0][1] = NextIndex;
+        desc_in.kind = DescSig;
+        desc_in.slot = pos_q;
       end
       WalkPrefix0: begin
         bin_req_valid_o = 1'b1;
@@ -442,17 +465,19 @@ module slp_avc_dec
         desc_in.kind = DescPrefix;
       end
       WalkPrefix: begin
-        bin_req_valid_o = (grp_e < 3'(PrefixGroups));
+        bin_req_valid_o = 1'b1;
         bin_req_o.cond = CondOnes;
         bin_req_o.ctx_a[0] = prefix_ctx_q;
-        bin_req_o.next[0][1] = NextSame;
-        bin_req_o.next[1][1] = NextSame;
+        if (!(odd_e && grp_e == 3'(PrefixGroups))) begin
+          bin_req_o.next[0][1] = NextSame;
+          bin_req_o.next[1][1] = NextSame;
+        end
         desc_in.kind = DescPrefix;
       end
       WalkUnary: begin
         bin_req_valid_o = (grp_e < 3'(UnaryGroups));
         bin_req_o.kind = BinBypass;
-        bin_req_o.cond = (grp_e == 3'd0) ? CondAlways : CondOnes;
+        bin_req_o.cond = CondOnes;
         bin_req_o.count = (grp_e == 3'd3) ? 3'd3 : 3'd4;
         bin_req_o.commit = unary_commit(bin_req_o.count);
         desc_in.kind = DescUnary;
@@ -475,7 +500,9 @@ module slp_avc_dec
       default: begin
       end
     endcase
-    bin_req_o.ctx_a[1] = bin_req_o.ctx_a[0];
+    if (st_e != WalkSig) begin
+      bin_req_o.ctx_a[1] = bin_req_o.ctx_a[0];
+    end
     if (!desc_room || halt_q || abort_i) begin
       bin_req_valid_o = 1'b0;
     end
@@ -487,20 +514,33 @@ module slp_avc_dec
   // next state
   always_comb begin
     st_d   = st_e;
-    pos_d  = pos_e;
-    map_d  = map_e;
-    lvl_d  = lvl_e;
+    pos_d  = pos_q;
+    lvl_d  = lvl_q;
     grp_d  = grp_e;
     left_d = left_e;
+    odd_d  = odd_e;
     if (accept) begin
       unique case (st_e)
-        WalkCbf: st_d = WalkSig0;
-        WalkSig0, WalkSig: st_d = WalkSigWait;
+        WalkCbf:   st_d = WalkSig0;
+        WalkSig0: begin
+          st_d  = WalkSig;
+          pos_d = pos_q + 4'd1;
+        end
+        WalkSig:   pos_d = pos_q + 4'd1;
         WalkPrefix0: begin
           st_d  = WalkPrefix;
           grp_d = 3'd1;
+          odd_d = 1'b0;
         end
-        WalkPrefix, WalkUnary: grp_d = grp_e + 3'd1;
+        // the EG0 prefix goes on from the last group, dropped when the level ended sooner
+        WalkPrefix: begin
+          grp_d = grp_e + 3'd1;
+          if (grp_e == 3'(PrefixGroups) - 3'(!odd_e)) begin
+            st_d  = WalkUnary;
+            grp_d = '0;
+          end
+        end
+        WalkUnary: grp_d = grp_e + 3'd1;
         WalkSuffix: begin
           left_d = left_e - 5'(group_bins);
         end
@@ -541,6 +581,9 @@ module slp_avc_dec
       last_base_q <= '0;
       abs_base_q <= '0;
       prefix_ctx_q <= '0;
+      ended_q <= 1'b0;
+      end_src_q <= '0;
+      odd_q <= 1'b0;
       hold_q <= 1'b0;
       halt_q <= 1'b0;
     end else if (job_start_i) begin
@@ -569,18 +612,39 @@ module slp_avc_dec
           resid_i.cat
       );
       abs_base_q <= CtxW'(AvcAbsOffset) + abs_offset(resid_i.cat);
+      prefix_ctx_q <= CtxW'(AvcAbsOffset) + abs_offset(resid_i.cat) + CtxW'(5);
+      ended_q <= 1'b0;
+      end_src_q <= '0;
+      odd_q <= 1'b0;
       hold_q <= 1'b0;
     end else begin
       // prefix bins 1 to 13 keep the context of their coefficient's first group
       if (accept && st_e == WalkPrefix0) begin
         prefix_ctx_q <= bin_req_o.ctx_b[1];
       end
+
+      // significance results, in list order
+      if (sig_res && !bin_res_i.dropped) begin
+        map_q[desc_head.slot] <= (bin_res_i.count == 3'd2);
+      end
+      if (sig_ends) begin
+        ended_q   <= 1'b1;
+        end_src_q <= desc_head.slot;
+        if (bin_res_i.count == 3'd2 && bin_res_i.value[1]) begin
+          lvl_q <= desc_head.slot;
+        end else begin
+          map_q[last_idx_q] <= 1'b1;
+          lvl_q <= last_idx_q;
+        end
+      end else begin
+        lvl_q <= lvl_d;
+      end
+
       st_q   <= st_d;
       pos_q  <= pos_d;
-      map_q  <= map_d;
-      lvl_q  <= lvl_d;
       grp_q  <= grp_d;
       left_q <= left_d;
+      odd_q  <= odd_d;
       hold_q <= bin_req_valid_o && !bin_req_ready_i;
     end
   end
@@ -663,8 +727,10 @@ module slp_avc_dec
   `SLP_ASSERT(req_stable, bin_req_valid_o && !bin_req_ready_i && !abort_i && !err_now |=> $stable
                           (bin_req_o) || abort_i || halt_q || err_now || err_q.valid)
   `SLP_ASSERT(
-      unary_not_dropped_first,
-      res_take && desc_head.kind == DescUnary && desc_head.group == 2'd0 |-> !bin_res_i.dropped)
+      unary_after_full_prefix,
+      res_take && desc_head.kind == DescUnary && !bin_res_i.dropped |-> pfx_q == 4'(AvcPrefixMax))
+  `SLP_ASSERT(one_map_end, sig_ends |-> !ended_q)
+  `SLP_ASSERT(map_in_list, sig_res |-> desc_head.slot < last_idx_q)
   `SLP_ASSERT(block_in_idle, take_block |-> st_q == WalkIdle)
   `SLP_ASSERT_KNOWN(req_valid_known, bin_req_valid_o)
   `SLP_ASSERT_KNOWN(rec_valid_known, rec_valid_o)

@@ -44,7 +44,6 @@ module slp_avc_enc
     EncCbf,
     EncSig,
     EncFetch,
-    EncPrep,
     EncPrefix,
     EncBypass,
     EncFail,
@@ -69,9 +68,19 @@ module slp_avc_enc
   idx_t pos_q;
   logic half_q;
 
+  // coefficients fetched and binarized ahead of the one being coded
+  logic [15:0] pend_map_q;
+  logic fetch_valid_q;
+  logic [CoefW-1:0] value_q;
+  logic next_valid_q;
+  logic [3:0] next_plen_q;
+  logic [3:0] next_ones_q;
+  logic [StrW-1:0] next_str_q;
+  logic [StrCountW-1:0] next_len_q;
+  logic next_big_q;
+
   // coefficient being coded
   idx_t lvl_q;
-  logic [CoefW-1:0] value_q;
   logic [3:0] plen_q;
   logic [3:0] ones_q;
   logic [3:0] p_q;
@@ -115,6 +124,11 @@ module slp_avc_enc
   idx_t sig_pos_next;
   logic sig_half_next;
   logic sig_end;
+  logic [15:0] scan_map;
+  logic coef_end;
+  logic next_take;
+  logic prep_load;
+  logic fetch_load;
 
   // coded_block_flag contexts and units
   slp_avc_cbf u_cbf (
@@ -354,6 +368,64 @@ module slp_avc_enc
   assign accept = bin_req_valid_o && bin_req_ready_i;
   assign store_cbf = accept && (st_q == EncCbf);
 
+  // significance map in list order
+  always_comb begin
+    scan_map = '0;
+    for (int i = 0; i < 16; i++) begin
+      if (idx_t'(i) <= last_idx_q) begin
+        scan_map[i] = (coef_q[coef_slot(blk_q.cat, field_q, idx_t'(i))] != '0);
+      end
+    end
+  end
+
+  // coefficient pipeline: fetch in list order, binarize, then code
+  assign coef_end = accept && ((st_q == EncSig && sig_end) ||
+                               (st_q == EncBypass && (str_len_q - str_pos_q <= StrCountW'(4)) &&
+                                rest != '0));
+  assign next_take = next_valid_q && (coef_end || st_q == EncFetch);
+  assign prep_load = fetch_valid_q && (!next_valid_q || next_take);
+  assign fetch_load = (pend_map_q != '0) && (!fetch_valid_q || prep_load);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_map_q <= '0;
+      fetch_valid_q <= 1'b0;
+      value_q <= '0;
+      next_valid_q <= 1'b0;
+      next_plen_q <= '0;
+      next_ones_q <= '0;
+      next_str_q <= '0;
+      next_len_q <= '0;
+      next_big_q <= 1'b0;
+    end else if (job_start_i || take_block || abort_i || halt_q) begin
+      pend_map_q <= '0;
+      fetch_valid_q <= 1'b0;
+      next_valid_q <= 1'b0;
+    end else if (st_q == EncScan) begin
+      pend_map_q <= scan_map;
+      fetch_valid_q <= 1'b0;
+      next_valid_q <= 1'b0;
+    end else begin
+      if (fetch_load) begin
+        value_q <= coef_q[coef_slot(blk_q.cat, field_q, top_bit(pend_map_q))];
+        pend_map_q[top_bit(pend_map_q)] <= 1'b0;
+        fetch_valid_q <= 1'b1;
+      end else if (prep_load) begin
+        fetch_valid_q <= 1'b0;
+      end
+      if (prep_load) begin
+        next_plen_q  <= prep_plen;
+        next_ones_q  <= prep_ones;
+        next_str_q   <= prep_str;
+        next_len_q   <= prep_len;
+        next_big_q   <= !prep_abs1;
+        next_valid_q <= 1'b1;
+      end else if (next_take) begin
+        next_valid_q <= 1'b0;
+      end
+    end
+  end
+
   // sequencing
 
   always_comb begin
@@ -375,7 +447,7 @@ module slp_avc_enc
           st_d = EncScan;
         end
       end
-      EncScan:  st_d = EncCbf;
+      EncScan: st_d = EncCbf;
       EncCbf: begin
         if (accept) begin
           st_d = cbf_q ? EncSig : EncIdle;
@@ -383,12 +455,15 @@ module slp_avc_enc
         end
       end
       EncSig: begin
-        if (accept && sig_end) begin
-          st_d = EncFetch;
+        if (coef_end) begin
+          st_d = next_valid_q ? EncPrefix : EncFetch;
         end
       end
-      EncFetch: st_d = EncPrep;
-      EncPrep:  st_d = EncPrefix;
+      EncFetch: begin
+        if (next_valid_q) begin
+          st_d = EncPrefix;
+        end
+      end
       EncPrefix: begin
         if (accept && (plen_q - p_q <= 4'd2)) begin
           st_d = EncBypass;
@@ -396,8 +471,8 @@ module slp_avc_enc
       end
       EncBypass: begin
         if (accept && (str_len_q - str_pos_q <= StrCountW'(4))) begin
-          if (rest != '0) begin
-            st_d = EncFetch;
+          if (coef_end) begin
+            st_d = next_valid_q ? EncPrefix : EncFetch;
           end else begin
             st_d = EncIdle;
             done = 1'b1;
@@ -433,7 +508,6 @@ module slp_avc_enc
       pos_q <= '0;
       half_q <= 1'b0;
       lvl_q <= '0;
-      value_q <= '0;
       plen_q <= '0;
       ones_q <= '0;
       p_q <= '0;
@@ -496,15 +570,8 @@ module slp_avc_enc
 
       // significance map in list order
       if (st_q == EncScan) begin
-        logic [15:0] map;
-        map = '0;
-        for (int i = 0; i < 16; i++) begin
-          if (idx_t'(i) <= last_idx_q) begin
-            map[i] = (coef_q[coef_slot(blk_q.cat, field_q, idx_t'(i))] != '0);
-          end
-        end
-        map_q <= map;
-        last_sig_q <= top_bit(map);
+        map_q <= scan_map;
+        last_sig_q <= top_bit(scan_map);
         pos_q <= '0;
         half_q <= 1'b0;
         eq1_q <= '0;
@@ -517,20 +584,6 @@ module slp_avc_enc
         if (sig_end) begin
           lvl_q <= last_sig_q;
         end
-      end
-
-      if (st_q == EncFetch) begin
-        value_q <= coef_q[coef_slot(blk_q.cat, field_q, lvl_q)];
-      end
-
-      if (st_q == EncPrep) begin
-        plen_q <= prep_plen;
-        ones_q <= prep_ones;
-        p_q <= '0;
-        str_q <= prep_str;
-        str_len_q <= prep_len;
-        str_pos_q <= '0;
-        big_q <= !prep_abs1;
       end
 
       if (accept && st_q == EncPrefix) begin
@@ -549,6 +602,16 @@ module slp_avc_enc
         if (str_len_q - str_pos_q <= StrCountW'(4)) begin
           lvl_q <= top_bit(rest);
         end
+      end
+
+      if (next_take) begin
+        plen_q <= next_plen_q;
+        ones_q <= next_ones_q;
+        p_q <= '0;
+        str_q <= next_str_q;
+        str_len_q <= next_len_q;
+        str_pos_q <= '0;
+        big_q <= next_big_q;
       end
     end
   end
@@ -572,7 +635,9 @@ module slp_avc_enc
                           || abort_i || halt_q)
   `SLP_ASSERT(beats_in_block, take_beat |-> st_q inside {EncHeader, EncLow, EncHigh, EncDrain})
   `SLP_ASSERT(block_in_idle, take_block |-> st_q == EncIdle)
-  `SLP_ASSERT(string_fits, st_q == EncPrep |-> prep_len <= StrCountW'(StrW))
+  `SLP_ASSERT(string_fits, prep_load |-> prep_len <= StrCountW'(StrW))
+  `SLP_ASSERT(coefficient_ahead,
+              st_q == EncFetch |-> next_valid_q || fetch_valid_q || pend_map_q != '0)
   `SLP_ASSERT_KNOWN(req_valid_known, bin_req_valid_o)
 
 endmodule

@@ -564,7 +564,7 @@ module slp_avc_dec
   assign done = (st_q == WalkDone) && (desc_count == '0) && (out_q == OutIdle) && !halt_q &&
       !abort_i && !err_q.valid;
   assign take_block = resid_valid_i && resid_ready_o;
-  assign resid_ready_o = (st_q == WalkIdle) && cbf_ready && !halt_q && !abort_i;
+  assign resid_ready_o = (st_q == WalkIdle || done) && cbf_ready && !halt_q && !abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -731,7 +731,7 @@ module slp_avc_dec
       res_take && desc_head.kind == DescUnary && !bin_res_i.dropped |-> pfx_q == 4'(AvcPrefixMax))
   `SLP_ASSERT(one_map_end, sig_ends |-> !ended_q)
   `SLP_ASSERT(map_in_list, sig_res |-> desc_head.slot < last_idx_q)
-  `SLP_ASSERT(block_in_idle, take_block |-> st_q == WalkIdle)
+  `SLP_ASSERT(block_in_idle, take_block |-> st_q == WalkIdle || done)
   `SLP_ASSERT_KNOWN(req_valid_known, bin_req_valid_o)
   `SLP_ASSERT_KNOWN(rec_valid_known, rec_valid_o)
 

@@ -147,6 +147,8 @@ module slp_avc_dec
   logic [3:0] pfx_total;
   logic un_end;
   logic [3:0] un_k;
+  logic [4:0] un_left;
+  logic pfx_full;
   logic err_now;
   slp_err_e err_code;
   logic done;
@@ -201,22 +203,30 @@ module slp_avc_dec
   assign sig_ends = sig_res && !bin_res_i.dropped &&
       ((bin_res_i.count == 3'd2 && bin_res_i.value[1]) || desc_head.slot + 4'd1 == last_idx_q);
 
+  // the full prefix is found from the registered count, to keep the adder off the request path
   always_comb begin
     logic two;
     logic last_bin;
+    logic [2:0] ones;
     two = (bin_res_i.count == 3'd2);
     last_bin = two ? bin_res_i.value[1] : bin_res_i.value[0];
-    pfx_total = pfx_q + 4'(bin_res_i.value[0]) + 4'(two && bin_res_i.value[1]);
-    pfx_end = pfx_res && (!last_bin || pfx_total == 4'(AvcPrefixMax));
+    ones[2] = two && bin_res_i.value[1];
+    ones[1] = bin_res_i.value[0] && !ones[2];
+    ones[0] = !bin_res_i.value[0];
+    pfx_total = pfx_q + 4'(bin_res_i.value[0]) + 4'(ones[2]);
+    pfx_full = (pfx_q == 4'(AvcPrefixMax - 2) && ones[2]) ||
+        (pfx_q == 4'(AvcPrefixMax - 1) && ones[1]) || (pfx_q == 4'(AvcPrefixMax) && ones[0]);
+    pfx_end = pfx_res && (!last_bin || pfx_full);
   end
 
   // a unary group commits up to and including its first 0
   always_comb begin
     logic [2:0] count;
     logic ended;
-    count  = bin_res_i.count;
-    ended  = (count != 3'd0) && !bin_res_i.value[4'(count)-4'd1];
-    un_k   = k_q + 4'(ended ? count - 3'd1 : count);
+    count = bin_res_i.count;
+    ended = (count != 3'd0) && !bin_res_i.value[4'(count)-4'd1];
+    un_k = k_q + 4'(ended ? count - 3'd1 : count);
+    un_left = 5'(k_q) + 5'(count);
     un_end = res_take && desc_head.kind == DescUnary && !bin_res_i.dropped && ended;
   end
 
@@ -389,21 +399,20 @@ module slp_avc_dec
           st_e  = (pfx_q == 4'(AvcPrefixMax)) ? WalkUnary : WalkSign;
           grp_e = '0;
         end else if (pfx_end) begin
-          st_e  = (pfx_total == 4'(AvcPrefixMax)) ? WalkUnary : WalkSign;
+          st_e  = pfx_full ? WalkUnary : WalkSign;
           grp_e = '0;
         end
       end
       WalkUnary: begin
         if (hold_q) begin
-        end else if ((pfx_ended_q && pfx_q != 4'(AvcPrefixMax)) ||
-                     (pfx_end && pfx_total != 4'(AvcPrefixMax))) begin
+        end else if ((pfx_ended_q && pfx_q != 4'(AvcPrefixMax)) || (pfx_end && !pfx_full)) begin
           st_e = WalkSign;
         end else if (un_ended_q) begin
           st_e   = WalkSuffix;
           left_e = 5'(k_q) + 5'd1;
         end else if (un_end) begin
           st_e   = WalkSuffix;
-          left_e = 5'(un_k) + 5'd1;
+          left_e = un_left;
         end
       end
       default: begin
@@ -449,7 +458,6 @@ module slp_avc_dec
         bin_req_valid_o = anchor_known;
         bin_req_o.sel = SelLast;
         bin_req_o.ctx_a[0] = sig_ctx;
-        bin_req_o.ctx_a[1] = abs_base_q + CtxW'(1);
         bin_req_o.ctx_b[0] = last_ctx;
         bin_req_o.ctx_b[1] = last_ctx;
         bin_req_o.next[0][1] = NextIndex;
@@ -500,9 +508,8 @@ module slp_avc_dec
       default: begin
       end
     endcase
-    if (st_e != WalkSig) begin
-      bin_req_o.ctx_a[1] = bin_req_o.ctx_a[0];
-    end
+    // only a SelLast request reads ctx_a[1], so it does not wait for the state decision
+    bin_req_o.ctx_a[1] = abs_base_q + CtxW'(1);
     if (!desc_room || halt_q || abort_i) begin
       bin_req_valid_o = 1'b0;
     end

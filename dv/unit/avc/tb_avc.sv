@@ -532,6 +532,53 @@ module avc_dec_env (
     finish_job($sformatf("job %0d", tag));
   endtask
 
+  // every list position as the last coefficient, with prefix lengths 1 to 14 and escapes;
+  // odd entries are negated, so the last one is -32768
+  function automatic slp_job level_script(bit field, int tag);
+    int levels[12] = '{1, 2, 3, 14, 15, 16, 17, 18, 29, 30, 31, 32768};
+    slp_job job;
+    slp_unit_t u;
+    slp_block blk;
+    job = new(StdAvc, 0, 30, tag);
+    job.field_pic = field;
+    u = '0;
+    u.intra = 1'b1;
+    u.intra16x16 = 1'b1;
+    u.cbp = 6'h2F;
+    job.add_unit(u);
+    for (int cat = 0; cat < 5; cat++) begin
+      for (int last = 0; last < avc_max_coeff(cat); last++) begin
+        foreach (levels[n]) begin
+          for (int second = 0; second < 2; second++) begin
+            if (second == 1 && last == 0) continue;
+            blk = slp_block::avc(
+                cat,
+                (cat == 1) ? last : (cat == 4) ? last % 4 : 0,
+                (cat >= 3) ? 1 + last % 2 : 0,
+                job.block_count()
+            );
+            blk.coef[avc_slot(cat, field, last)] = (n % 2 == 0) ? levels[n] : -levels[n];
+            if (second == 1) blk.coef[avc_slot(cat, field, 0)] = 15;
+            job.add_residual(blk);
+          end
+        end
+      end
+    end
+    return job;
+  endfunction
+
+  task automatic level_job(bit field);
+    slp_job job;
+    job = level_script(field, 900 + field);
+    job_name = $sformatf("level job field %0d", field);
+    start_job(field);
+    foreach (job.items[i]) begin
+      if (job.items[i].req.op == SynUnit) add_unit(job.items[i].req.unit);
+      else if (job.items[i].req.op == SynResidual) add_block(job.items[i].blk, field);
+    end
+    finish_job(job_name);
+  endtask
+
   // the worked 4x4 example of the Ghent thesis (section B.4.2), category 2
   task automatic thesis_job();
     slp_block blk;
@@ -658,6 +705,8 @@ module avc_dec_env (
     thesis_job();
     context_job(1'b0);
     context_job(1'b1);
+    level_job(1'b0);
+    level_job(1'b1);
     for (int j = 0; j < RandomJobs; j++) begin
       random_job(j, j % 6 == 5);
       // reset in the middle of one job, then carry on
@@ -1065,7 +1114,7 @@ module avc_enc_env (
     @(posedge clk);
     job_start <= 1'b1;
     @(posedge clk);
-    job_start <= 1'b0;
+    job_start  <= 1'b0;
     host_abort <= 1'b0;
     in_job = 1'b1;
   endtask
@@ -1138,6 +1187,41 @@ module avc_enc_env (
     repeat ($urandom_range(1, 4)) @(posedge clk);
   endtask
 
+  // every list position as the last coefficient, with prefix lengths 1 to 14 and escapes;
+  // odd entries are negated, so the last one is -32768
+  function automatic slp_job level_script(bit field, int tag);
+    int levels[12] = '{1, 2, 3, 14, 15, 16, 17, 18, 29, 30, 31, 32768};
+    slp_job job;
+    slp_unit_t u;
+    slp_block blk;
+    job = new(StdAvc, 0, 30, tag);
+    job.field_pic = field;
+    u = '0;
+    u.intra = 1'b1;
+    u.intra16x16 = 1'b1;
+    u.cbp = 6'h2F;
+    job.add_unit(u);
+    for (int cat = 0; cat < 5; cat++) begin
+      for (int last = 0; last < avc_max_coeff(cat); last++) begin
+        foreach (levels[n]) begin
+          for (int second = 0; second < 2; second++) begin
+            if (second == 1 && last == 0) continue;
+            blk = slp_block::avc(
+                cat,
+                (cat == 1) ? last : (cat == 4) ? last % 4 : 0,
+                (cat >= 3) ? 1 + last % 2 : 0,
+                job.block_count()
+            );
+            blk.coef[avc_slot(cat, field, last)] = (n % 2 == 0) ? levels[n] : -levels[n];
+            if (second == 1) blk.coef[avc_slot(cat, field, 0)] = 15;
+            job.add_residual(blk);
+          end
+        end
+      end
+    end
+    return job;
+  endfunction
+
   // abort from outside the walk, as another unit's error raises it, on a request the
   // engine has not taken, or at the end when the job has no such cycle
   task automatic abort_job(slp_job job);
@@ -1187,6 +1271,8 @@ module avc_enc_env (
     rst_n <= 1'b1;
     @(posedge clk);
 
+    run_job(level_script(1'b0, 900), FaultNone);
+    run_job(level_script(1'b1, 901), FaultNone);
     for (int j = 0; j < RandomJobs; j++) begin
       fault_e fault;
       fault = (j % 5 == 4) ? fault_e'($urandom_range(1, 4)) : FaultNone;

@@ -80,8 +80,10 @@ Decoder
 The decoder issues each request as soon as its fields are known and records
 what it was for in a queue of at most eight requests in flight. Results are
 taken in order while that queue is not empty. A request whose fields depend
-on a result is issued in the cycle that result arrives, so a dependent step
-costs two cycles at the engine's minimum latency.
+on a result is issued in the cycle that result arrives. Because a
+significance request covers both outcomes of the request before it, the map
+costs one cycle per list index, and a level costs its prefix groups, one
+dropped group and the sign.
 
 .. list-table::
    :header-rows: 1
@@ -90,20 +92,30 @@ costs two cycles at the engine's minimum latency.
    * - Step
      - Engine requests
    * - coded_block_flag
-     - one regular bin, followed at once by the first significance request
-       with ``CondOnes``, which the engine drops when the flag is 0
+     - one regular bin, followed at once by the significance request of list
+       index 0 with ``CondOnes``, which the engine drops when the flag is 0
    * - significance map
-     - per list index, significant_coeff_flag with ``next[v=1]``
-       ``NextIndex`` on the last flag's context; the next index follows the
-       result; the last index of the list is never coded
+     - one request per list index, significant_coeff_flag with
+       ``next[0][1]`` ``NextIndex`` to the last flag's context. From index 1
+       on the request has ``SelLast`` and ``ctx_a[1]`` on bin 0 of the first
+       level (ctxIdxInc 1), so it becomes that bin when the request before it
+       ended the map. The request for index *i* is issued once the result of
+       index *i* - 2 (of the flag, for index 1) has arrived. The last index of
+       the list is never coded
+   * - first level
+     - after index last - 1 has been requested, bin 0 and bin 1 as a pair
+       (``NextIndex``). When bin 0 came with a significance request instead,
+       the prefix goes on with groups of two bins and ends with a group of
+       one, so that it still covers 14 bins
    * - level prefix
-     - bin 0 with ``NextIndex`` to the context of bins 1 to 13, then up to
-       six ``CondOnes`` groups of two bins on that context (``NextSame``),
-       issued back to back; groups after the end of the prefix are dropped
+     - bin 0 with ``NextIndex`` to the context of bins 1 to 13, then six
+       ``CondOnes`` groups of two bins on that context (``NextSame``), issued
+       back to back; groups after the end of the prefix are dropped
    * - EG0 suffix
-     - after 14 prefix ones: bypass groups of 4, 4, 4 and 3 bins with
-       ``CondOnes`` after the first, each committing up to its first 0, then
-       the suffix bits and the sign in groups of up to four
+     - bypass groups of 4, 4, 4 and 3 bins, all with ``CondOnes``, issued
+       right after the last prefix group, each committing up to its first 0.
+       They are dropped unless the prefix had 14 ones. Then the suffix bits
+       and the sign follow in groups of up to four
    * - sign
      - one bypass bin when there is no suffix; the next coefficient's
        prefix is issued in the next cycle without waiting for it
@@ -118,8 +130,8 @@ Coefficients are in raster order of the 4x4 block, coefficient ``n`` in bits
 fills slots 0 to 3 in list order. The header holds magic 0xB, standard 0,
 the flag, ``cat``, ``blk_idx``, ``c_idx`` and ``blk_tag`` of the request,
 ``sb_count`` and bitmap bit 0 equal to the flag, and zeros elsewhere. A new
-block is taken after the previous one is done, and its done waits while the
-previous record is still being written.
+block can be taken in the cycle the previous one is done, and its done waits
+while the previous record is still being written.
 
 .. list-table:: Decoder errors
    :header-rows: 1
@@ -141,8 +153,11 @@ The encoder reads one header beat per residual request from ``rin_i``, then
 two coefficient beats when the header's flag is 1, and checks them as listed
 below. It then codes the block with one request per cycle: the flag, the
 significance map two regular bins per request, each level's prefix two bins
-per request, and its suffix and sign in bypass groups of up to four. Each
-coefficient adds two cycles, one to select it and one for its binarization.
+per request, and its suffix and sign in bypass groups of up to four. The
+coefficients are fetched in reverse list order and binarized in a two-stage
+pipeline that runs ahead of the coding, so one level follows another without
+an idle cycle. The pipeline starts with the flag request, and a map of a
+single request leaves one idle cycle before the first level.
 ``done_valid_o`` is high in the cycle the engine takes the block's last
 request.
 
@@ -192,6 +207,15 @@ blocks. The encoder's requests are compared bin by bin, and its input
 carries header, empty, stray and truncated records. Directed jobs cover the
 thesis's worked 4x4 example (section B.4.2, its bins and the context table
 B.11), every category and list position in frame and field, levels of
--32768, 32768 and longer, and a reset in mid-job. With random engine
-backpressure and latency the decoder codes 0.48 bins per busy cycle and the
-encoder 0.90.
+-32768, 32768 and longer, and a reset in mid-job. A further directed job puts
+the last coefficient at every list position of every category with levels of
+1 to 3, 14 to 18, 29 to 31 and -32768, alone and with an escape at index 0,
+so that a map ended by each request position is followed by every prefix
+length. With random engine backpressure and latency the decoder codes 0.62
+bins per busy cycle and the encoder 1.13 (``make unit-avc``).
+
+At the top level the tests ``perf_avc_dec`` and ``perf_avc_enc`` run twelve
+slices of two to six coded macroblocks (every luma and chroma block present,
+most coefficients nonzero, levels of a low QP) with 100-cycle memory latency,
+check every job exactly against the reference model and print the bins per
+cycle. No throughput is specified for H.264, so they set no target.

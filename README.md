@@ -78,6 +78,8 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 | --- | --- | --- | --- |
 | decoder throughput, H.265 16x16 and 32x32 jobs, QP 22, 100-cycle memory latency | 1.4 bins per cycle | 1.62 | `make top` (test `perf_dec`) |
 | encoder throughput, same workload | 1.8 bins per cycle | 2.30 | `make top` (test `perf_enc`) |
+| decoder throughput, H.264 4:2:0 macroblocks with dense coefficients, 100-cycle memory latency | none set | 1.33 (1.09 with the earlier walk) | `make build/tb/sim-dec/perf_avc_dec.res` |
+| encoder throughput, same H.264 workload | none set | 1.57 (1.15 with the earlier walk) | `make build/tb/sim-enc/perf_avc_enc.res` |
 | corrupted slices flagged, one random byte each | 95 % of 1,000 | 99.2 % (992) | `make corrupt` |
 | worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.284 | `make corrupt` |
 | job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
@@ -132,8 +134,12 @@ found by review, with its reason.
   test.
 - The stall-cause counters of the throughput tests read zero throughout; it
   has not been checked that they count.
-- H.264 walks reach about 0.5 (decoder) and 0.9 (encoder) bins per cycle in
-  their unit tests; no H.264 throughput is specified.
+- No H.264 throughput is specified, and the H.264 throughput tests check
+  correctness only. The decoder walk still issues one dropped prefix group
+  per coefficient, because the end of a level prefix is known two cycles
+  after its last group and the sign that follows is a bypass bin. The
+  encoder walk spends about seven cycles per block on reading the record and
+  on the hand-over between blocks.
 - After a bus time-out the lost transaction may still arrive later; the host
   must pin-reset the engine and the interconnect before trusting later jobs.
 - 16-bit terminate and block counts of the completion record saturate on

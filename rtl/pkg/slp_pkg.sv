@@ -175,7 +175,7 @@ package slp_pkg;
     logic [JobTagW-1:0] tag;
     logic reserved15;
     logic [1:0] zero_prefix;
-    logic init_snapshot;
+    logic init_saved;
     logic sign_hiding;
     logic field_pic;
     logic [QpW-1:0] slice_qp;
@@ -184,7 +184,19 @@ package slp_pkg;
   } slp_desc_ctrl_t;
 
   typedef struct packed {
-    logic [287:0] reserved;
+    logic [63:0] reserved;
+    logic [29:0] save_rsvd;
+    logic save_dep;
+    logic save_wpp;
+    logic [23:0] dep_addr_hi_rsvd;
+    logic [7:0] dep_addr_hi;
+    logic [31:0] dep_addr_lo;
+    logic [23:0] wpp_addr_hi_rsvd;
+    logic [7:0] wpp_addr_hi;
+    logic [31:0] wpp_addr_lo;
+    logic [23:0] init_addr_hi_rsvd;
+    logic [7:0] init_addr_hi;
+    logic [31:0] init_addr_lo;
     logic [LenW-1:0] record_len;
     logic [23:0] record_addr_hi_rsvd;
     logic [7:0] record_addr_hi;
@@ -200,7 +212,7 @@ package slp_pkg;
   localparam int unsigned SnapKinds = 2;
   localparam int unsigned SnapBytes = NumCtx;
   localparam int unsigned SnapBeats = SnapBytes / BeatBytes;
-  localparam int unsigned SavedAlignBits = 6;
+  localparam int unsigned SavedAlignBits = 9;
 
   typedef enum logic {
     SnapWpp = 1'b0,
@@ -219,7 +231,7 @@ package slp_pkg;
     logic [QpW-1:0] slice_qp;
     logic field_pic;
     logic sign_hiding;
-    logic init_snapshot;
+    logic init_saved;
     logic [1:0] zero_prefix;
     logic [JobTagW-1:0] tag;
     logic [AddrW-1:0] slice_addr;
@@ -235,6 +247,8 @@ package slp_pkg;
   localparam int unsigned CmplFlagError = 0;
   localparam int unsigned CmplFlagOverflow = 1;
   localparam int unsigned CmplFlagNotRun = 2;
+  localparam int unsigned CmplFlagWppSaved = 3;
+  localparam int unsigned CmplFlagDepSaved = 4;
 
   typedef struct packed {
     logic [31:0] cycles;
@@ -338,6 +352,7 @@ package slp_pkg;
     slp_resid_t resid;
     slp_err_e abort_code;
     slp_snap_e snap;
+    logic save_end;
   } slp_syn_req_t;
 
   typedef struct packed {
@@ -424,7 +439,18 @@ package slp_pkg;
     IdleSnapshot = 2'd3
   } slp_idle_e;
 
-  // error event from a unit
+  // one cause per cycle of a running job, first field lowest priority
+  typedef struct packed {
+    logic syntax;
+    logic walk;
+    logic init;
+    logic memory;
+    logic forward;
+    logic window;
+    logic issue;
+  } slp_stall_t;
+
+    // error event from a unit
   typedef struct packed {
     logic valid;
     slp_err_e code;

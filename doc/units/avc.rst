@@ -82,8 +82,8 @@ what it was for in a queue of at most eight requests in flight. Results are
 taken in order while that queue is not empty. A request whose fields depend
 on a result is issued in the cycle that result arrives. Because a
 significance request covers both outcomes of the request before it, the map
-costs one cycle per list index, and a level costs its prefix groups, one
-dropped group and the sign.
+costs one cycle per list index at the engine's minimum latency, and a level
+costs its prefix groups, one dropped group and the sign.
 
 .. list-table::
    :header-rows: 1
@@ -98,8 +98,8 @@ dropped group and the sign.
      - one request per list index, significant_coeff_flag with
        ``next[0][1]`` ``NextIndex`` to the last flag's context. From index 1
        on the request has ``SelLast`` and ``ctx_a[1]`` on bin 0 of the first
-       level (ctxIdxInc 1), so it becomes that bin when the request before it
-       ended the map. The request for index *i* is issued once the result of
+       level (ctxIdxInc 1), so it decodes that bin alone when the request
+       before it ended the map. The request for index *i* is issued once the result of
        index *i* - 2 (of the flag, for index 1) has arrived. The last index of
        the list is never coded
    * - first level

@@ -134,12 +134,12 @@ found by review, with its reason.
   test.
 - The stall-cause counters of the throughput tests read zero throughout; it
   has not been checked that they count.
-- No H.264 throughput is specified, and the H.264 throughput tests check
-  correctness only. The decoder walk still issues one dropped prefix group
-  per coefficient, because the end of a level prefix is known two cycles
-  after its last group and the sign that follows is a bypass bin. The
-  encoder walk spends about seven cycles per block on reading the record and
-  on the hand-over between blocks.
+- No H.264 throughput is specified, so `make build/tb/sim-dec/perf_avc_dec.res`
+  and `make build/tb/sim-enc/perf_avc_enc.res` check correctness only. The
+  decoder walk still issues one dropped prefix group per coefficient, because
+  the end of a level prefix is known two cycles after its last group and the
+  sign that follows is a bypass bin. The encoder walk reads a block's record
+  only after the block before it has been coded.
 - After a bus time-out the lost transaction may still arrive later; the host
   must pin-reset the engine and the interconnect before trusting later jobs.
 - 16-bit terminate and block counts of the completion record saturate on

@@ -222,16 +222,13 @@ module slp_avc_enc
   // UEG0 of one coefficient: prefix length, EG0 suffix and sign as a bypass string
   always_comb begin
     logic [CoefW-1:0] value;
-    logic [CoefW-1:0] negated;
-    logic [CoefW:0] magnitude;
     logic [CoefW:0] abs_minus1;
     logic [CoefW:0] suffix_plus1;
     logic [3:0] k;
-    logic [CoefW:0] remainder;
     value = value_q;
-    negated = ~value + 1'b1;
-    magnitude = {1'b0, value[CoefW-1] ? negated : value};
-    abs_minus1 = magnitude - 1'b1;
+
+    // |v| - 1 is ~v for a negative v, which keeps a negation off the path
+    abs_minus1 = value[CoefW-1] ? {1'b0, ~value} : {1'b0, value - 1'b1};
     suffix_plus1 = abs_minus1 - (CoefW + 1)'(AvcPrefixMax) + 1'b1;
     k = '0;
     for (int b = 0; b < CoefW; b++) begin
@@ -239,17 +236,16 @@ module slp_avc_enc
         k = 4'(b);
       end
     end
-    remainder = suffix_plus1 - ((CoefW + 1)'(1) << k);
     prep_big  = (abs_minus1 >= (CoefW + 1)'(AvcPrefixMax));
     prep_ones = prep_big ? 4'(AvcPrefixMax) : abs_minus1[3:0];
     prep_plen = prep_big ? 4'(AvcPrefixMax) : abs_minus1[3:0] + 4'd1;
     prep_str  = '0;
     if (prep_big) begin
-      // k ones, a zero, k bits from the most significant, then the sign
+      // k ones, a zero, the k bits below the leading one, then the sign
       for (int j = 0; j < 15; j++) begin
         if (j < int'(k)) begin
           prep_str[j] = 1'b1;
-          prep_str[int'(k)+1+j] = remainder[int'(k)-1-j];
+          prep_str[int'(k)+1+j] = suffix_plus1[int'(k)-1-j];
         end
       end
       prep_str[2*int'(k)+1] = value[CoefW-1];
@@ -258,7 +254,7 @@ module slp_avc_enc
       prep_str[0] = value[CoefW-1];
       prep_len = StrCountW'(1);
     end
-    prep_abs1 = (magnitude == (CoefW + 1)'(1));
+    prep_abs1 = (abs_minus1 == '0);
   end
 
   // bin requests

@@ -209,6 +209,12 @@ bytes.
        completion records over the cycles from the first begin to the last
        end must reach 1.4 (decoder) or 1.8 (encoder) per cycle
      - use case 4, R12
+   * - ``perf_avc_dec``, ``perf_avc_enc``
+     - 12 back-to-back H.264 slices of 2 to 6 coded 4:2:0 macroblocks with
+       every block of categories 0 to 4 present, dense coefficients and
+       levels of a low QP, at 100-cycle memory latency; every job must match
+       the model exactly, and the bins per cycle are printed without a target
+     - use case 4
    * - ``enc_random``
      - encoder bytes, responses, counts and contexts of 30 random jobs, and
        the model decodes the design's bytes back to the input blocks

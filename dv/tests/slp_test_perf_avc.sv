@@ -114,6 +114,8 @@ module slp_test_perf_avc;
     blocks = 0;
     bytes = 0;
     foreach (jobs[i]) begin
+      check(jobs[i].got.code == ErrNone, $sformatf(
+            "job %0d ended with %s", jobs[i].tag(), err_name(jobs[i].got.code)));
       bin_total += jobs[i].got.regular_bins + jobs[i].got.bypass_bins + jobs[i].got.term_bins;
       blocks += jobs[i].got.blocks;
       bytes += jobs[i].got.stream_bytes;

@@ -132,8 +132,9 @@ found by review, with its reason.
 - `ErrLastPos` cannot be reached from a bitstream, because the last-position
   binarization bounds the position; the check stays as a guard and has no
   test.
-- The stall-cause counters of the throughput tests read zero throughout; it
-  has not been checked that they count.
+- Both top levels drive `stall_cause` with one cause per cycle of a job, but
+  the throughput tests' stall probe still reads the older per-unit stall
+  nets, whose engine stalls are zero in those tests.
 - No H.264 throughput is specified, so `make build/tb/sim-dec/perf_avc_dec.res`
   and `make build/tb/sim-enc/perf_avc_enc.res` check correctness only. The
   decoder walk still issues one dropped prefix group per coefficient, because
@@ -145,7 +146,4 @@ found by review, with its reason.
 - 16-bit terminate and block counts of the completion record saturate on
   very large H.264 slices.
 - `rtl/hevc/slp_hevc_dec_req.sv` has about 800 lines, above the 600-line
-  split guide, and the two syntax port variants repeat about 300 lines of
-  reorder logic.
-- The extended-row type is declared locally in three arithmetic modules
-  instead of the shared package.
+  split guide.

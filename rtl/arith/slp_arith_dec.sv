@@ -25,7 +25,7 @@ module slp_arith_dec
     output logic [TakeW-1:0] win_take_o,
     input logic [2:0] win_bitpos_i,
     output logic stall_window_o,
-    output logic stall_forward_o,
+    output logic stall_init_o,
     output slp_err_ev_t err_o,
     output logic [31:0] regular_bins_o,
     output logic [31:0] bypass_bins_o,
@@ -35,8 +35,6 @@ module slp_arith_dec
 
   `include "slp_assert.svh"
 
-  localparam int unsigned QuadW = 4 * LpsW;
-  localparam int unsigned RowW = 3 * QuadW + 2 * PStateW;
   localparam int unsigned ViewW = 24;
   localparam int unsigned PairViewW = 16;
   localparam int unsigned InitBits = RangeW;
@@ -51,7 +49,7 @@ module slp_arith_dec
   } mode_e;
 
   // extended rows
-  logic [NumPState-1:0][RowW-1:0] rows;
+  slp_ext_row_t [NumPState-1:0] rows;
 
   slp_arith_rows u_rows (
       .clk_i         (clk_i),
@@ -471,7 +469,8 @@ module slp_arith_dec
   assign bypass_bins_o = bypass_q;
   assign term_bins_o = term_q;
   assign stall_window_o = grp_valid_q && (mode_q == ModeRun) && !range_bad && !enough;
-  assign stall_forward_o = 1'b0;
+  assign stall_init_o = (mode_q == ModeInit) ||
+      (grp_valid_q && exec && (grp_kind_q == BinRaw) && grp_raw_reinit_q);
   assign idle_o = !grp_valid_q && !res_valid_q && !err_q.valid && (used_q == '0) &&
       (mode_q != ModeInit);
 
@@ -485,5 +484,8 @@ module slp_arith_dec
   `SLP_ASSERT(err_single_pulse, err_o.valid |=> !err_o.valid)
   `SLP_ASSERT_KNOWN(res_valid_known, res_valid_o)
   `SLP_ASSERT_KNOWN(req_ready_known, req_ready_o)
+
+  // events a test should show
+  `SLP_COVER(cover_window_empty_wait, stall_window_o && (avail == '0))
 
 endmodule

@@ -21,6 +21,7 @@ module slp_arith_enc
     output logic pack_valid_o,
     input logic pack_ready_i,
     output logic stall_run_o,
+    output logic stall_window_o,
     output slp_err_ev_t err_o,
     output logic [31:0] regular_bins_o,
     output logic [31:0] bypass_bins_o,
@@ -35,17 +36,7 @@ module slp_arith_enc
   localparam int unsigned QueueDepth = 2;
   localparam logic [RangeW-1:0] InitRange = 9'd510;
 
-  // local copy until slp_pkg carries the extended row type
-  typedef logic [3:0][LpsW-1:0] lps_quad_t;
-  typedef struct packed {
-    lps_quad_t lps;
-    lps_quad_t lps_mps;
-    lps_quad_t lps_lps;
-    logic [PStateW-1:0] next_mps;
-    logic [PStateW-1:0] next_lps;
-  } ext_row_t;
-
-  ext_row_t [NumPState-1:0] rows;
+  slp_ext_row_t [NumPState-1:0] rows;
 
   slp_arith_rows u_rows (
       .clk_i         (clk_i),
@@ -101,8 +92,8 @@ module slp_arith_enc
   logic grp_valid_q;
   slp_enc_bin_t grp_q;
   logic [1:0][StateW-1:0] grp_state_q;
-  ext_row_t grp_row_a_q;
-  lps_quad_t grp_lps_b_q;
+  slp_ext_row_t grp_row_a_q;
+  slp_lps_quad_t grp_lps_b_q;
   logic [1:0][PStateW-1:0] grp_next_b_q;
 
   logic grp_regular;
@@ -126,7 +117,7 @@ module slp_arith_enc
   logic val_b;
   logic [PStateW-1:0] p_b;
   logic [1:0][PStateW-1:0] next_b;
-  lps_quad_t lps_b_range;
+  slp_lps_quad_t lps_b_range;
   logic lps_b;
   logic [StateW-1:0] new_b;
   logic [StateW-1:0] new_first;
@@ -169,7 +160,7 @@ module slp_arith_enc
 
   assign unused_states = ^ctx_state_i[3:2];
   logic [1:0][StateW-1:0] fwd_state;
-  ext_row_t [1:0] fwd_row;
+  slp_ext_row_t [1:0] fwd_row;
 
   for (genvar k = 0; k < 2; k++) begin : g_slot
     logic hit_first;
@@ -330,6 +321,9 @@ module slp_arith_enc
   assign err_o = '{valid: 1'b0, code: ErrNone};
   assign idle_o = !head_valid && !grp_valid_q && out_idle;
 
+  // the queue fills only while the code stage waits for the packer, so a full queue counts too
+  assign stall_window_o = awake_q && !flush && (!queue_ready || (grp_valid_q && !out_ready));
+
   `SLP_ASSERT(bin_req_hold, req_valid_i && !req_ready_o && !abort_i |=> req_valid_i || abort_i)
   `SLP_ASSERT(bin_req_stable, req_valid_i && !req_ready_o && !abort_i |=> $stable(req_i) || abort_i)
   `SLP_ASSERT(start_when_idle, job_start_i |-> idle_o)
@@ -340,5 +334,10 @@ module slp_arith_enc
   `SLP_ASSERT(queue_bound, queue_count <= 2'(QueueDepth))
   `SLP_ASSERT_KNOWN(req_ready_known, req_ready_o)
   `SLP_ASSERT_KNOWN(pack_valid_known, pack_valid_o)
+
+  // events a test should show
+  `SLP_COVER(cover_same_pair, fire && grp_regular && grp_same)
+  `SLP_COVER(cover_forward_one_ctx,
+             head_take && (head.kind == BinRegular) && grp_regular && (head.ctx[0] == grp_q.ctx[0]))
 
 endmodule

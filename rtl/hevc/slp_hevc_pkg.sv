@@ -533,10 +533,11 @@ package slp_hevc_pkg;
     return CtxW'(HevcCsbf) + CtxW'(nbr != 2'b00) + ((c_idx != 2'd0) ? CtxW'(2) : CtxW'(0));
   endfunction
 
-  // sig_coeff_flag context of scan position n in sub-block pos ({y, x})
-  function automatic logic [CtxW-1:0] sig_ctx(input logic [2:0] log2_size, input logic [1:0] c_idx,
-                                              input logic [1:0] scan_idx, input logic [5:0] pos,
-                                              input logic [3:0] n, input logic [1:0] nbr);
+  // sig_coeff_flag context offset of scan position n in sub-block pos ({y, x}), within the
+  // luma or chroma set
+  function automatic logic [4:0] sig_local(input logic [2:0] log2_size, input logic [1:0] c_idx,
+                                           input logic [1:0] scan_idx, input logic [5:0] pos,
+                                           input logic [3:0] n, input logic [1:0] nbr);
     logic [3:0] rast;
     logic [1:0] xp;
     logic [1:0] yp;
@@ -570,7 +571,15 @@ package slp_hevc_pkg;
         sig = sig + ((log2_size == 3'd3) ? 5'd9 : 5'd12);
       end
     end
-    return CtxW'(HevcSig) + CtxW'(sig) + ((c_idx != 2'd0) ? CtxW'(27) : CtxW'(0));
+    return sig;
+  endfunction
+
+  // sig_coeff_flag context: the offset placed in the context map
+  function automatic logic [CtxW-1:0] sig_ctx(input logic [2:0] log2_size, input logic [1:0] c_idx,
+                                              input logic [1:0] scan_idx, input logic [5:0] pos,
+                                              input logic [3:0] n, input logic [1:0] nbr);
+    return CtxW'(HevcSig) + CtxW'(sig_local(log2_size, c_idx, scan_idx, pos, n, nbr)) +
+        ((c_idx != 2'd0) ? CtxW'(27) : CtxW'(0));
   endfunction
 
   // last_sig_coeff prefix context of bin b
@@ -990,15 +999,18 @@ package slp_hevc_pkg;
     logic [1:0] wl;
     logic [5:0] pos;
     logic [1:0] nbr;
+    logic [15:0][4:0] local_sig;
     wl  = 2'(log2_size - 3'd2);
     pos = scan_pos(wl, scan_idx, sb);
     nbr = csbf_nbr(map, wl, pos);
     t   = '0;
+    // equal offsets give equal contexts, and the offsets are compared before the add
     for (int n = 0; n < 16; n++) begin
-      t.sig[n] = sig_ctx(log2_size, c_idx, scan_idx, pos, 4'(n), nbr);
+      local_sig[n] = sig_local(log2_size, c_idx, scan_idx, pos, 4'(n), nbr);
+      t.sig[n] = CtxW'(HevcSig) + CtxW'(local_sig[n]) + ((c_idx != 2'd0) ? CtxW'(27) : CtxW'(0));
     end
     for (int n = 1; n < 16; n++) begin
-      t.same_below[n] = (t.sig[n] == t.sig[n-1]);
+      t.same_below[n] = (local_sig[n] == local_sig[n-1]);
     end
     t.csbf = csbf_ctx(c_idx, nbr);
     return t;

@@ -225,7 +225,9 @@ Results
 
 The synthesis and layout figures below were measured on the RTL of commit
 1ce3d14 with the constraints and scripts described here, and the gate-level
-simulation on commit 6d19d63.
+simulation on commit 6d19d63. The setup figures of the H.265 walks and the
+watchdog, in the ``context_stage`` row of the named paths and in the table
+after it, were measured on commit 1d46371.
 
 Synthesis of the builds (``make synth``):
 
@@ -287,18 +289,65 @@ Named paths of the decoder (``make synth``), by ideal clocks:
      - +1,734.0 ps
      - 24
    * - ``context_stage``
-     - ``u_arith.res_q[18]`` to ``u_arith.u_ctx/b_lps_q[36]``
-     - -259.6 ps
-     - 72
+     - ``u_hevc.u_req.seq_q[92]`` to ``u_arith.u_ctx/a_row_q[66]``
+     - -128.4 ps
+     - 46
    * - ``bypass_commit``
      - ``u_arith.used_q[4]`` to ``u_arith.u_ctx/a_row_q[67]``
      - +84.4 ps
      - 54
 
 The two-bin decision loop and the bypass commit meet the clock. The worst path
-of the decoder ends in the context stage but starts at the result register of
-the engine: the result goes through the port and the H.265 walk into the next
-request, whose context is then read. The bank read alone leaves 1.7 ns.
+of the decoder ends in the context stage and starts at the phase register of
+the H.265 request walk: the phase chooses the walk's candidate states, whose
+contexts go through the port into the bank read. The engine's result no
+longer reaches the context read through the walk's state logic, because the
+result only picks among candidates formed from registers. All 64 failing
+endpoints of the decoder are context stage registers reached from the walk's
+phase register. The bank read alone leaves 1.6 ns.
+
+Setup paths of the H.265 walks and the watchdog (``make synth``), worst slack
+with ideal clocks, before (commit 1ce3d14) and after (commit 1d46371):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before
+     - After
+   * - decoder, result register through the walk into the context stage
+     - -259.6 ps
+     - not among the failing endpoints
+   * - decoder, walk phase register into the context stage
+     - not reported apart
+     - -128.4 ps
+   * - decoder, walk sequence register to its descriptor register
+     - -104.8 ps
+     - +45.5 ps or more (worst path into ``u_hevc``)
+   * - encoder, H.265 emit stage, mask register to buffer register
+     - -252.2 ps
+     - +228.1 ps or more (worst path into ``u_hevc``)
+   * - encoder, watchdog budget sum to the budget register
+     - -160.7 ps
+     - +100.9 ps or more (worst path into ``u_err``)
+   * - decoder build, worst slack / total negative slack
+     - -259.6 ps / -24,654.8 ps
+     - -128.4 ps / -5,847.1 ps
+   * - decoder build, slack by the layout estimate
+     - +9 ps
+     - +44 ps
+   * - encoder build, worst slack / total negative slack
+     - -252.2 ps / -18,999.5 ps
+     - +58.4 ps / 0 ps
+   * - encoder build, slack by the layout estimate
+     - +56 ps
+     - +7 ps
+
+The targets are those of the synthesis table above. The encoder emit stage
+now builds, binarizes and inserts its bypass strings in three stages, and the
+watchdog sums its budget in three steps of adders no wider than 33 bits. The
+worst path into ``u_err`` has +223.0 ps in the decoder and +100.9 ps in the
+encoder.
 
 Layout of the units (``make pnr``). Every unit had every signal net routed
 and no violation in the router's DRC report. Cells are those of the routed
@@ -518,15 +567,12 @@ Not run or not passed
   trial on the routed decoder of an earlier commit, without the reset named,
   ended without an answer after an hour (exit 2), because no relation between
   the registers was found.
-* The ideal-clock slack of synthesis (``make synth``) is negative in both
-  builds: -259.6 ps in the decoder (``u_arith.res_q[18]`` to
-  ``u_arith.u_ctx/b_lps_q[36]``, 72 cells) and -252.2 ps in the encoder
-  (``u_hevc.u_emit.mask_q[9]`` to ``u_hevc.u_emit.buf_q[14]``, 61 cells).
-  Further below zero are ``u_err.budget_q[63]`` of the encoder, from
-  ``u_job.u_regs.wdog_base_q[1]`` (-160.7 ps, 77 cells), and
-  ``u_hevc.u_req.desc_q[70]`` of the decoder, from ``u_hevc.u_req.seq_q[91]``
-  (-104.8 ps, 59 cells). The estimate of the layout and both routed builds
-  meet the clock.
+* The ideal-clock slack of synthesis (``make synth``) of the decoder is
+  -128.4 ps (``u_hevc.u_req.seq_q[92]`` to ``u_arith.u_ctx/a_row_q[66]``,
+  46 cells, commit 1d46371): the H.265 walk's phase register chooses the
+  candidate whose contexts are read in the same cycle. The encoder meets the
+  clock with ideal clocks (+58.4 ps), and the estimate of the layout meets it
+  in both builds.
 * With a hold uncertainty of 60 ps, hold repair reached its buffer limit in
   ``slp_ctx``, ``slp_arith_dec``, ``slp_avc_dec`` and ``slp_port_dec`` and hold
   failed at BC by up to 17.2 ps. The hold uncertainty is 20 ps since, for the

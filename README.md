@@ -99,12 +99,13 @@ each with the target that measured it.
 Each line is a missed target, a failing or missing check, or a weakness
 found by review, with its reason.
 
-- Timing: `make synth` leaves -260 ps of worst setup slack at the slow corner
-  with ideal clocks in both builds (the layout estimate shows +9 ps for the
-  decoder and +56 ps for the encoder). The worst decoder path runs from the
-  engine's result register through the syntax port and the H.265 walk into
-  the next request's context read; registering the walk's request would cost
-  a cycle on every dependent group, so it has not been restructured yet.
+- Timing: `make synth` leaves -128.4 ps of worst setup slack at the slow
+  corner with ideal clocks in the decoder (-5,847 ps in total, +44 ps by the
+  layout estimate). The encoder meets the clock (+58.4 ps, and +7 ps by the
+  estimate). Every failing decoder path runs from the phase register of the
+  H.265 request walk, through the choice of its candidate contexts and the
+  port, into the context read. The engine's result no longer takes that path
+  (`doc/implementation.rst`).
 - Layout: `make pnr` takes the builds (over 200,000 cells each) unit by
   unit. Every unit routes without router DRC violations, but `slp_hevc_dec`
   misses setup at the slow corner by 10.9 ps (bin result to next bin

@@ -757,50 +757,53 @@ package slp_hevc_pkg;
     y = x;
     finished = 1'b0;
     raw = '0;
-    if (x.st.done) begin
-      return y;
-    end
-    len = (x.st.ones < 5'd3) ? 5'(x.st.rice) : x.st.ones - 5'd3 + 5'(x.st.rice);
-    len_zero = (x.st.rice == 3'd0) && (x.st.ones <= 5'd3);
-    len_one = (x.st.ones < 5'd3) ? (x.st.rice == 3'd1) :
-        ((x.st.ones == 5'd3 && x.st.rice == 3'd1) || (x.st.ones == 5'd4 && x.st.rice == 3'd0));
-    if (!x.st.suffix) begin
-      if (bin) begin
-        if (x.st.ones == 5'(HevcRemPrefixMax)) begin
-          y.st.err = 1'b1;
+    len = '0;
+    len_zero = 1'b0;
+    len_one = 1'b0;
+    grow = 1'b0;
+    if (!x.st.done) begin
+      len = (x.st.ones < 5'd3) ? 5'(x.st.rice) : x.st.ones - 5'd3 + 5'(x.st.rice);
+      len_zero = (x.st.rice == 3'd0) && (x.st.ones <= 5'd3);
+      len_one = (x.st.ones < 5'd3) ? (x.st.rice == 3'd1) :
+          ((x.st.ones == 5'd3 && x.st.rice == 3'd1) || (x.st.ones == 5'd4 && x.st.rice == 3'd0));
+      if (!x.st.suffix) begin
+        if (bin) begin
+          if (x.st.ones == 5'(HevcRemPrefixMax)) begin
+            y.st.err = 1'b1;
+          end else begin
+            y.st.ones = x.st.ones + 5'd1;
+          end
+        end else if (len_zero) begin
+          finished = 1'b1;
         end else begin
-          y.st.ones = x.st.ones + 5'd1;
+          y.st.suffix = 1'b1;
+          y.st.left = len;
+          y.st.acc = '0;
+          y.left_one = len_one;
         end
-      end else if (len_zero) begin
-        finished = 1'b1;
       end else begin
-        y.st.suffix = 1'b1;
-        y.st.left = len;
-        y.st.acc = '0;
-        y.left_one = len_one;
+        y.st.acc   = {x.st.acc[RemAccW-2:0], bin};
+        y.st.left  = x.st.left - 5'd1;
+        y.left_one = (x.st.left == 5'd2);
+        finished   = x.left_one;
       end
-    end else begin
-      y.st.acc   = {x.st.acc[RemAccW-2:0], bin};
-      y.st.left  = x.st.left - 5'd1;
-      y.left_one = (x.st.left == 5'd2);
-      finished   = x.left_one;
-    end
-    if (finished) begin
-      raw.ones = y.st.ones;
-      raw.rice = x.st.rice;
-      raw.acc = y.st.acc;
-      grow = (y.st.ones >= 5'd3) ||
-          ({2'b0, y.st.acc[4:0]} + 7'(x.base) > (7'(5'd3 - y.st.ones) << x.st.rice));
-      y.st.rice = (grow && x.st.rice != 3'd4) ? x.st.rice + 3'd1 : x.st.rice;
-      y.st.idx = x.st.idx + 1'b1;
-      y.st.suffix = 1'b0;
-      y.st.ones = '0;
-      y.st.left = '0;
-      y.st.acc = '0;
-      y.st.done = x.last;
-      y.last = (x.st.idx + 5'd2 == plan.count);
-      y.left_one = 1'b0;
-      y.base = rem_base(plan.has3, plan.twos, x.st.idx + 1'b1);
+      if (finished) begin
+        raw.ones = y.st.ones;
+        raw.rice = x.st.rice;
+        raw.acc = y.st.acc;
+        grow = (y.st.ones >= 5'd3) ||
+            ({2'b0, y.st.acc[4:0]} + 7'(x.base) > (7'(5'd3 - y.st.ones) << x.st.rice));
+        y.st.rice = (grow && x.st.rice != 3'd4) ? x.st.rice + 3'd1 : x.st.rice;
+        y.st.idx = x.st.idx + 1'b1;
+        y.st.suffix = 1'b0;
+        y.st.ones = '0;
+        y.st.left = '0;
+        y.st.acc = '0;
+        y.st.done = x.last;
+        y.last = (x.st.idx + 5'd2 == plan.count);
+        y.left_one = 1'b0;
+        y.base = rem_base(plan.has3, plan.twos, x.st.idx + 1'b1);
+      end
     end
     return y;
   endfunction
@@ -885,36 +888,33 @@ package slp_hevc_pkg;
     logic [1:0] base;
     logic grow;
     nx = st;
-    n  = (skip >= 3'd4) ? 3'd0 : 3'd4 - skip;
+    n = (skip >= 3'd4) ? 3'd0 : 3'd4 - skip;
+    k = 3'(st.left);
+    total = 6'(st.ones) + 6'(n);
+    acc = 5'(st.acc << k) | ((5'd1 << k) - 5'd1);
+    base = rem_base(plan.has3, plan.twos, st.idx);
+    grow = (st.ones >= 5'd3) || ({2'b0, acc} + 7'(base) > (7'(5'd3 - st.ones) << st.rice));
     if (st.done || n == 3'd0) begin
-      return nx;
-    end
-    if (!st.suffix) begin
-      total = 6'(st.ones) + 6'(n);
+      nx = st;
+    end else if (!st.suffix) begin
       if (total > 6'(HevcRemPrefixMax)) begin
         nx.ones = 5'(HevcRemPrefixMax);
         nx.err  = 1'b1;
       end else begin
         nx.ones = 5'(total);
       end
-      return nx;
-    end
-    if (st.left > 5'(n)) begin
+    end else if (st.left > 5'(n)) begin
       nx.acc  = (st.acc << n) | ((RemAccW'(1) << n) - RemAccW'(1));
       nx.left = st.left - 5'(n);
-      return nx;
+    end else begin
+      nx.rice = (grow && st.rice != 3'd4) ? st.rice + 3'd1 : st.rice;
+      nx.idx = st.idx + 1'b1;
+      nx.suffix = 1'b0;
+      nx.left = '0;
+      nx.acc = '0;
+      nx.done = (st.idx + 1'b1 == plan.count);
+      nx.ones = nx.done ? 5'd0 : 5'(n - k);
     end
-    k = 3'(st.left);
-    acc = 5'(st.acc << k) | ((5'd1 << k) - 5'd1);
-    base = rem_base(plan.has3, plan.twos, st.idx);
-    grow = (st.ones >= 5'd3) || ({2'b0, acc} + 7'(base) > (7'(5'd3 - st.ones) << st.rice));
-    nx.rice = (grow && st.rice != 3'd4) ? st.rice + 3'd1 : st.rice;
-    nx.idx = st.idx + 1'b1;
-    nx.suffix = 1'b0;
-    nx.left = '0;
-    nx.acc = '0;
-    nx.done = (st.idx + 1'b1 == plan.count);
-    nx.ones = nx.done ? 5'd0 : 5'(n - k);
     return nx;
   endfunction
 

@@ -15,8 +15,8 @@ rtl/job/slp_job_regs.sv
 rtl/job/slp_job_fetch.sv
 rtl/job/slp_job_seq.sv
 rtl/job/slp_job_srst.sv
+rtl/job/slp_job_gate.sv
 rtl/job/slp_job.sv
-rtl/job/slp_job_rin.sv
 rtl/err/slp_err.sv
 rtl/ctx/slp_ctx_bank.sv
 rtl/ctx/slp_ctx.sv

@@ -47,8 +47,7 @@ module slp_avc_enc
     EncPrep,
     EncPrefix,
     EncBypass,
-    EncFail,
-    EncDrain
+    EncFail
   } enc_state_e;
 
   enc_state_e st_q;
@@ -101,7 +100,6 @@ module slp_avc_enc
   logic [2:0] eq1_inc;
   logic [2:0] gt1_cap;
   logic unused_inputs;
-  logic active_q;
   slp_rec_hdr_t beat_hdr;
   logic prep_big;
   logic [3:0] prep_ones;
@@ -160,9 +158,7 @@ module slp_avc_enc
   // beats carrying an error response are left to the abort that follows
   always_comb begin
     rin_ready_o = 1'b0;
-    if (st_q == EncDrain) begin
-      rin_ready_o = !packet_done_q;
-    end else if (st_q inside {EncHeader, EncLow, EncHigh}) begin
+    if (st_q inside {EncHeader, EncLow, EncHigh}) begin
       rin_ready_o = !packet_done_q && !rin_i.err && !halt_q && !abort_i;
     end
   end
@@ -429,7 +425,6 @@ module slp_avc_enc
       packet_done_q <= 1'b0;
       halt_q <= 1'b0;
       err_q <= '0;
-      active_q <= 1'b0;
       pos_q <= '0;
       half_q <= 1'b0;
       lvl_q <= '0;
@@ -451,15 +446,14 @@ module slp_avc_enc
       packet_done_q <= 1'b0;
       halt_q <= 1'b0;
       err_q <= '0;
-      active_q <= (job_cfg_i.standard == StdAvc);
     end else begin
       err_q <= '{valid: err_now, code: err_code};
       st_q  <= st_d;
 
-      // an aborted job drops the rest of its record packet
+      // the job unit drops the rest of an aborted job's record packet
       if (abort_i || halt_q) begin
         halt_q <= 1'b1;
-        st_q   <= (packet_done_q || !active_q) ? EncIdle : EncDrain;
+        st_q   <= EncIdle;
       end
       if (take_beat && rin_i.last) begin
         packet_done_q <= 1'b1;
@@ -570,7 +564,7 @@ module slp_avc_enc
       bin_req_valid_o && !bin_req_ready_i && !abort_i |=> bin_req_valid_o || abort_i || halt_q)
   `SLP_ASSERT(req_stable, bin_req_valid_o && !bin_req_ready_i && !abort_i |=> $stable(bin_req_o)
                           || abort_i || halt_q)
-  `SLP_ASSERT(beats_in_block, take_beat |-> st_q inside {EncHeader, EncLow, EncHigh, EncDrain})
+  `SLP_ASSERT(beats_in_block, take_beat |-> st_q inside {EncHeader, EncLow, EncHigh})
   `SLP_ASSERT(block_in_idle, take_block |-> st_q == EncIdle)
   `SLP_ASSERT(string_fits, st_q == EncPrep |-> prep_len <= StrCountW'(StrW))
   `SLP_ASSERT_KNOWN(req_valid_known, bin_req_valid_o)

@@ -6,7 +6,6 @@ module slp_bits_dec
     input  logic                            job_start_i,
     input  slp_job_cfg_t                    job_cfg_i,
     input  logic                            abort_i,
-    input  logic                            drop_i,
     input  slp_rd_beat_t                    slice_beat_i,
     input  logic                            slice_valid_i,
     output logic                            slice_ready_o,
@@ -36,7 +35,6 @@ module slp_bits_dec
   localparam int unsigned FeedCountW = $clog2(FeedBytes + 1);
   localparam int unsigned StageCountW = $clog2(StageBytes + 1);
   localparam int unsigned StagePtrW = $clog2(StageBytes);
-  localparam int unsigned DropW = $clog2(JobRing + 1);
   localparam int unsigned TrailW = 24;
   localparam int unsigned PosLowW = 5;
 
@@ -44,10 +42,6 @@ module slp_bits_dec
   logic own_wait_q;
   logic own_live_q;
   logic own_done_q;
-  logic kill_q;
-  logic drop_live_q;
-  logic [DropW-1:0] drop_ahead_q;
-  logic [DropW-1:0] drop_behind_q;
 
   // beat remainder and payload stage
   logic [BeatBytes-1:0][7:0] hold_q;
@@ -79,19 +73,8 @@ module slp_bits_dec
   logic err_q;
 
   logic own_pending;
-  logic own_end;
-  logic drop_begin;
-  logic [DropW-1:0] drop_ahead_d;
-  logic [DropW-1:0] drop_behind_d;
-  logic pending_d;
-  logic kill;
   logic clear;
-  logic at_boundary;
-  logic route_drop;
-  logic route_own;
   logic beat_take;
-  logic own_take;
-  logic feed_beat;
 
   logic [FeedCountW-1:0] room;
   logic [FeedCountW-1:0] insert;
@@ -134,12 +117,8 @@ module slp_bits_dec
   logic trail_pass;
   logic [TakeW-1:0] trail_take;
 
-  // packet routing
-  assign kill = kill_q || abort_i;
   assign clear = job_start_i || abort_i;
-  assign at_boundary = !own_live_q && !drop_live_q;
-  assign route_drop = drop_live_q || (at_boundary && (drop_ahead_q != '0));
-  assign route_own = !route_drop && (own_live_q || own_wait_q);
+  assign own_pending = own_wait_q || own_live_q;
 
   // stage to window, as many bytes as the store has room for
   // the feed opens on the registered stage level rather than the level after this cycle's
@@ -148,16 +127,14 @@ module slp_bits_dec
   assign room = (count_q <= WindowCountW'(StoreW - FeedW)) ? FeedCountW'(FeedBytes) :
       FeedCountW'((WindowCountW'(StoreW) - count_q) >> 3);
   assign insert = (stage_count_q < StageCountW'(room)) ? FeedCountW'(stage_count_q) : room;
-  assign feed_open = !kill && (stage_count_q <= StageCountW'(FeedBytes));
+  assign feed_open = !abort_i && (stage_count_q <= StageCountW'(FeedBytes));
 
   // beat to stage, the hold first
-  assign slice_ready_o = route_drop || (route_own && (kill || (hold_count_q == '0) ||
-      (feed_open && (hold_count_q <= HoldW'(FeedBytes)))));
+  assign slice_ready_o = own_pending && !abort_i && ((hold_count_q == '0) ||
+      (feed_open && (hold_count_q <= HoldW'(FeedBytes))));
   assign beat_take = slice_valid_i && slice_ready_o;
-  assign own_take = beat_take && route_own;
-  assign feed_beat = own_take && !kill;
 
-  assign avail = (HoldW + 1)'(hold_count_q) + (feed_beat ? (HoldW + 1)'(slice_beat_i.count) : '0);
+  assign avail = (HoldW + 1)'(hold_count_q) + (beat_take ? (HoldW + 1)'(slice_beat_i.count) : '0);
   assign feed_count = !feed_open ? '0 :
       ((avail < (HoldW + 1)'(FeedBytes)) ? FeedCountW'(avail) : FeedCountW'(FeedBytes));
 
@@ -178,7 +155,7 @@ module slp_bits_dec
   always_comb begin
     hold_d = hold_q >> (8 * feed_count);
     hold_count_d = hold_count_q - HoldW'(feed_count);
-    if (feed_beat) begin
+    if (beat_take) begin
       hold_d = slice_beat_i.data >> (8 * (HoldW'(slice_beat_i.lo) + beat_used));
       hold_count_d = HoldW'(slice_beat_i.count) - beat_used;
     end
@@ -300,7 +277,7 @@ module slp_bits_dec
   end
 
   // a take still landing from the terminate bin postpones the evaluation a cycle
-  assign trail_eval = trail_q && !trail_apply_q && !kill && (win_take_i == '0);
+  assign trail_eval = trail_q && !trail_apply_q && !abort_i && (win_take_i == '0);
   assign trail_pass = trail_eval && (count_q == '0) && own_done_q && (hold_count_q == '0) &&
       (stage_count_q == '0);
 
@@ -356,62 +333,24 @@ module slp_bits_dec
   end
 
   // packet sequencing
-  // a drop counts ahead of the own packet unless that packet is pending, so a failed job
-  // behind the running one never takes the running job's data.
-  assign own_pending = own_wait_q || own_live_q;
-  assign own_end = own_take && slice_beat_i.last;
-  assign drop_begin = beat_take && route_drop && !drop_live_q;
-
-  always_comb begin
-    drop_ahead_d  = drop_ahead_q - DropW'(drop_begin);
-    drop_behind_d = drop_behind_q;
-    if (job_start_i) begin
-      drop_ahead_d  = drop_ahead_d + drop_behind_q;
-      drop_behind_d = DropW'(drop_i);
-    end else if (own_end) begin
-      drop_ahead_d  = drop_ahead_d + drop_behind_q + DropW'(drop_i);
-      drop_behind_d = '0;
-    end else if (own_pending) begin
-      drop_behind_d = drop_behind_q + DropW'(drop_i);
-    end else begin
-      drop_ahead_d = drop_ahead_d + DropW'(drop_i);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drop_live_q   <= 1'b0;
-      drop_ahead_q  <= '0;
-      drop_behind_q <= '0;
-    end else begin
-      if (beat_take && route_drop) begin
-        drop_live_q <= !slice_beat_i.last;
-      end
-      drop_ahead_q  <= drop_ahead_d;
-      drop_behind_q <= drop_behind_d;
-    end
-  end
-
-  assign pending_d = own_take ? !slice_beat_i.last : own_pending;
+  // the job unit withholds the rest of an aborted job's packet, so an abort ends it here
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       own_wait_q <= 1'b0;
       own_live_q <= 1'b0;
       own_done_q <= 1'b0;
-      kill_q <= 1'b0;
     end else if (job_start_i) begin
       own_wait_q <= 1'b1;
       own_live_q <= 1'b0;
       own_done_q <= 1'b0;
-      kill_q <= 1'b0;
-    end else begin
-      if (own_take) begin
-        own_wait_q <= 1'b0;
-        own_live_q <= !slice_beat_i.last;
-        own_done_q <= slice_beat_i.last;
-      end
-      kill_q <= kill && pending_d;
+    end else if (abort_i) begin
+      own_wait_q <= 1'b0;
+      own_live_q <= 1'b0;
+    end else if (beat_take) begin
+      own_wait_q <= 1'b0;
+      own_live_q <= !slice_beat_i.last;
+      own_done_q <= slice_beat_i.last;
     end
   end
 
@@ -462,8 +401,8 @@ module slp_bits_dec
   assign err_o.code = err_q ? ErrTrailing : ErrNone;
   assign byte_pos_o = byte_pos_q;
   assign stream_bytes_o = byte_pos_q + 32'(trail_pass_q && ep_pending_q);
-  assign starved_o = own_pending && !kill && (count_q < WindowCountW'(32)) &&
-      (hold_count_q == '0) && (stage_count_q == '0) && !(slice_valid_i && route_own);
+  assign starved_o = own_pending && !abort_i && (count_q < WindowCountW'(32)) &&
+      (hold_count_q == '0) && (stage_count_q == '0) && !slice_valid_i;
   assign idle_o = !own_pending && (count_q == '0) && (hold_count_q == '0) && (stage_count_q == '0);
 
   logic unused_in;
@@ -471,7 +410,8 @@ module slp_bits_dec
 
   // an abort, or the soft reset's drain that arrives as one, may withdraw a beat
   `SLP_ASSERT(slice_beat_hold, slice_valid_i && !slice_ready_o |=> slice_valid_i || abort_i)
-  `SLP_ASSERT(slice_beat_stable, slice_valid_i && !slice_ready_o |=> $stable(slice_beat_i) || abort_i)
+  `SLP_ASSERT(slice_beat_stable, slice_valid_i && !slice_ready_o |=> $stable(slice_beat_i)
+                                 || abort_i)
   `SLP_ASSERT(beat_in_lanes, slice_valid_i |-> (5'(slice_beat_i.lo) + slice_beat_i.count <= 5'd16))
   `SLP_ASSERT(empty_beat_is_last, slice_valid_i && (slice_beat_i.count == '0) |-> slice_beat_i.last)
   `SLP_ASSERT(take_within_window, !abort_i |-> (WindowCountW'(win_take_i) <= win_count_o))
@@ -482,7 +422,6 @@ module slp_bits_dec
   `SLP_ASSERT(store_in_range, count_q <= WindowCountW'(StoreW))
   `SLP_ASSERT(stage_in_range, stage_count_q <= StageCountW'(StageBytes))
   `SLP_ASSERT(hold_in_range, hold_count_q <= HoldW'(BeatBytes))
-  `SLP_ASSERT(drops_bounded, (drop_ahead_q + drop_behind_q) <= DropW'(JobRing))
   `SLP_ASSERT(store_tail_clear, (store_q & ({StoreW{1'b1}} >> count_q)) == '0)
   `SLP_ASSERT_KNOWN(ready_known, slice_ready_o)
   `SLP_ASSERT_KNOWN(count_known, win_count_o)

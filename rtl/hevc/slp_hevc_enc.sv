@@ -32,8 +32,7 @@ module slp_hevc_enc
     RdIdle   = 3'd0,
     RdHeader = 3'd1,
     RdScan   = 3'd2,
-    RdWalk   = 3'd3,
-    RdDrain  = 3'd4
+    RdWalk   = 3'd3
   } rd_e;
 
   rd_e st_q;
@@ -45,7 +44,6 @@ module slp_hevc_enc
   slp_rec_hdr_t hdr;
   /* verilator lint_on UNUSEDSIGNAL */
   logic hiding_q;
-  logic active_q;
   logic packet_done_q;
   logic halt_q;
   logic [63:0] bitmap_q;
@@ -134,7 +132,6 @@ module slp_hevc_enc
   always_comb begin
     rin_ready_o = 1'b0;
     case (st_q)
-      RdDrain:  rin_ready_o = !packet_done_q;
       RdHeader: rin_ready_o = !packet_done_q && !rin_i.err && !halt_q && !abort_i && cnt_room;
       RdWalk: begin
         rin_ready_o = needs_beats && !packet_done_q && !rin_i.err && !halt_q && !abort_i &&
@@ -202,7 +199,6 @@ module slp_hevc_enc
       pend_q <= '0;
       blk_q <= '0;
       hiding_q <= 1'b0;
-      active_q <= 1'b0;
       packet_done_q <= 1'b0;
       halt_q <= 1'b0;
       bitmap_q <= '0;
@@ -214,7 +210,6 @@ module slp_hevc_enc
     end else if (job_start_i) begin
       st_q <= RdIdle;
       pend_valid_q <= 1'b0;
-      active_q <= (job_cfg_i.standard == StdHevc);
       packet_done_q <= 1'b0;
       halt_q <= 1'b0;
       half_q <= 1'b0;
@@ -269,16 +264,10 @@ module slp_hevc_enc
             end
           end
         end
-        RdDrain: begin
-          if (packet_done_q || (take_beat && rin_i.last)) begin
-            st_q <= RdIdle;
-            active_q <= 1'b0;
-          end
-        end
         default: st_q <= RdIdle;
       endcase
 
-      // an abort or an error stops the walk, and an aborted job drops the rest of its packet
+      // an abort or an error stops the walk, and the job unit drops the rest of the packet
       if (rd_err || prep_err.valid || (take_beat && rin_i.err)) begin
         halt_q <= 1'b1;
       end
@@ -286,7 +275,7 @@ module slp_hevc_enc
         halt_q <= 1'b1;
         pend_valid_q <= 1'b0;
         item_valid_q <= 1'b0;
-        st_q <= (packet_done_q || !active_q || (take_beat && rin_i.last)) ? RdIdle : RdDrain;
+        st_q <= RdIdle;
       end
     end
   end
@@ -362,7 +351,7 @@ module slp_hevc_enc
     end
   end
 
-  assign idle_o = (st_q == RdIdle || (st_q != RdDrain && halt_q)) && !pend_valid_q &&
+  assign idle_o = (st_q == RdIdle || halt_q) && !pend_valid_q &&
       !item_valid_q && prep_idle && emit_idle;
 
   `SLP_ASSERT(count_room, cnt_push |-> cnt_room)

@@ -73,17 +73,12 @@ module slp_job
     input logic init_ready_i,
     input slp_idle_e idle_state_i,
     output logic idle_reserve_o,
-    output slp_rd_beat_t slice_beat_o,
-    output logic slice_valid_o,
-    input logic slice_ready_i,
-    output logic slice_drop_o,
+    output slp_rd_beat_t in_beat_o,
+    output logic in_valid_o,
+    input logic in_ready_i,
     input slp_rec_beat_t rec_beat_i,
     input logic rec_valid_i,
     output logic rec_ready_o,
-    output slp_rd_beat_t rin_beat_o,
-    output logic rin_valid_o,
-    input logic rin_ready_i,
-    output logic rin_drop_o,
     input slp_byte_beat_t sout_beat_i,
     input logic sout_valid_i,
     output logic sout_ready_o,
@@ -182,6 +177,10 @@ module slp_job
   logic in_cancel;
   logic [SlotW-1:0] cancel_slot;
   logic in_drop;
+  logic run_end;
+  slp_rd_beat_t in_beat;
+  logic in_valid;
+  logic in_ready;
   logic out_cmd_valid;
   logic out_cmd_ready;
   slp_stream_cmd_t out_cmd;
@@ -366,6 +365,7 @@ module slp_job
       .job_cfg_o       (job_cfg_o),
       .job_active_o    (job_active_o),
       .job_end_i       (job_end_i),
+      .run_end_o       (run_end),
       .err_o           (err_o),
       .err_valid_i     (err_valid_i),
       .err_code_i      (err_code_i),
@@ -420,13 +420,33 @@ module slp_job
 
   assign in_cmd_ready = Encoder ? rd_cmd_ready[RdRecord] : rd_cmd_ready[RdSlice];
 
+  // job input packets
+  assign in_beat = Encoder ? rd_beat[RdRecord] : rd_beat[RdSlice];
+  assign in_valid = Encoder ? rd_valid[RdRecord] : rd_valid[RdSlice];
+
+  slp_job_gate u_gate (
+      .clk_i      (clk_i),
+      .rst_ni     (eng_rst_ni),
+      .job_start_i(job_start_o),
+      .run_end_i  (run_end),
+      .abort_i    (err_valid_i),
+      .drop_i     (in_drop),
+      .drain_i    (drain),
+      .beat_i     (in_beat),
+      .valid_i    (in_valid),
+      .ready_o    (in_ready),
+      .beat_o     (in_beat_o),
+      .valid_o    (in_valid_o),
+      .ready_i    (in_ready_i)
+  );
+
   // every stream drains freely while the bus is being emptied
   always_comb begin
     rd_ready = '1;
     if (!drain) begin
       rd_ready[RdTable]  = tab_ready;
-      rd_ready[RdSlice]  = Encoder || slice_ready_i;
-      rd_ready[RdRecord] = !Encoder || rin_ready_i;
+      rd_ready[RdSlice]  = Encoder || in_ready;
+      rd_ready[RdRecord] = !Encoder || in_ready;
     end
   end
 
@@ -438,13 +458,6 @@ module slp_job
       rd_cancel[RdSlice] = in_cancel;
     end
   end
-
-  assign slice_beat_o = rd_beat[RdSlice];
-  assign slice_valid_o = !Encoder && rd_valid[RdSlice] && !drain;
-  assign slice_drop_o = !Encoder && in_drop;
-  assign rin_beat_o = rd_beat[RdRecord];
-  assign rin_valid_o = Encoder && rd_valid[RdRecord] && !drain;
-  assign rin_drop_o = Encoder && in_drop;
 
   // write streams
   always_comb begin
@@ -487,18 +500,18 @@ module slp_job
     end else if (job_start_o) begin
       rin_done_q  <= 1'b0;
       rin_bytes_q <= '0;
-    end else if (rin_valid_o && rin_ready_i) begin
-      if (rin_beat_o.last) begin
+    end else if (Encoder && in_valid_o && in_ready_i) begin
+      if (in_beat_o.last) begin
         rin_done_q <= 1'b1;
       end
       if (job_active_o && !(err_valid_i && !job_start_o)) begin
-        rin_bytes_q <= rin_bytes_q + 32'(rin_beat_o.count);
+        rin_bytes_q <= rin_bytes_q + 32'(in_beat_o.count);
       end
     end
   end
 
   assign wait_mem_o = job_active_o && (Encoder ?
-      ((sout_valid_i && !sout_ready_o) || (rin_ready_i && !rin_valid_o && !rin_done_q)) :
+      ((sout_valid_i && !sout_ready_o) || (in_ready_i && !in_valid_o && !rin_done_q)) :
       (rec_valid_i && !rec_ready_o));
 
   // The bus side keeps the pin reset, so a soft reset never abandons a transaction.
@@ -575,11 +588,10 @@ module slp_job
   `SLP_ASSERT(init_not_at_swap, init_start_o |-> !job_start_o)
   `SLP_ASSERT(start_needs_bank, job_start_o && !job_cfg_o.init_saved |-> $past
                                 (idle_state_i == IdleTable))
-  // a drain may withdraw a beat, the consumer is reset next
-  `SLP_ASSERT(slice_hold, slice_valid_o && !slice_ready_i |=> slice_valid_o || drain)
-  `SLP_ASSERT(slice_stable, slice_valid_o && !slice_ready_i |=> $stable(slice_beat_o) || drain)
-  `SLP_ASSERT(rin_hold, rin_valid_o && !rin_ready_i |=> rin_valid_o || drain)
-  `SLP_ASSERT(rin_stable, rin_valid_o && !rin_ready_i |=> $stable(rin_beat_o) || drain)
+  // a drain, an abort or the job's end may withdraw a beat
+  `SLP_ASSERT(in_hold, in_valid_o && !in_ready_i |=> in_valid_o || drain || err_valid_i || run_end)
+  `SLP_ASSERT(in_stable, in_valid_o && !in_ready_i |=> $stable(in_beat_o)
+                         || drain || err_valid_i || run_end)
   `SLP_ASSERT(rec_end_after_job, axi_rec_end |-> !job_active_o)
   `SLP_ASSERT_KNOWN(head_valid_known, head_valid_o)
   `SLP_ASSERT_KNOWN(eng_rst_req_known, eng_rst_req_o)

@@ -28,6 +28,7 @@ module slp_job_seq
     output slp_job_cfg_t job_cfg_o,
     output logic job_active_o,
     input logic job_end_i,
+    output logic run_end_o,
     output slp_err_ev_t err_o,
     input logic err_valid_i,
     input slp_err_e err_code_i,
@@ -275,6 +276,7 @@ module slp_job_seq
 
   assign job_start_o = start_q;
   assign job_active_o = run_valid_q;
+  assign run_end_o = run_end;
   assign job_cfg_o = run_cfg_q;
   assign in_cancel_o = cancel_q;
   assign cancel_slot_o = cancel_slot_q;

@@ -116,7 +116,6 @@ module slp_cabac_dec
   slp_rd_beat_t slice_beat;
   logic slice_valid;
   logic slice_ready;
-  logic slice_drop;
   logic [WindowW-1:0] win_bits;
   logic [WindowCountW-1:0] win_count;
   logic win_final;
@@ -264,17 +263,12 @@ module slp_cabac_dec
       .init_ready_i    (init_ready),
       .idle_state_i    (idle_state),
       .idle_reserve_o  (idle_reserve),
-      .slice_beat_o    (slice_beat),
-      .slice_valid_o   (slice_valid),
-      .slice_ready_i   (slice_ready),
-      .slice_drop_o    (slice_drop),
+      .in_beat_o       (slice_beat),
+      .in_valid_o      (slice_valid),
+      .in_ready_i      (slice_ready),
       .rec_beat_i      (rec_beat),
       .rec_valid_i     (rec_valid),
       .rec_ready_o     (rec_ready),
-      .rin_beat_o      (),
-      .rin_valid_o     (),
-      .rin_ready_i     (1'b0),
-      .rin_drop_o      (),
       .sout_beat_i     ('0),
       .sout_valid_i    (1'b0),
       .sout_ready_o    (),
@@ -333,7 +327,6 @@ module slp_cabac_dec
       .job_start_i   (job_start),
       .job_cfg_i     (job_cfg),
       .abort_i       (flush),
-      .drop_i        (slice_drop),
       .slice_beat_i  (slice_beat),
       .slice_valid_i (slice_valid),
       .slice_ready_o (slice_ready),

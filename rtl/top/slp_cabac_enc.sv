@@ -113,13 +113,9 @@ module slp_cabac_enc
   slp_ctx_wr_t [1:0] ctx_wr;
 
   // coefficient records in, slice bytes out
-  slp_rd_beat_t job_rin_beat;
-  logic job_rin_valid;
-  logic job_rin_ready;
   slp_rd_beat_t rin_beat;
   logic rin_valid;
   logic rin_ready;
-  logic rin_drop;
   logic avc_rin_ready;
   logic hevc_rin_ready;
   slp_byte_beat_t sout_beat;
@@ -256,17 +252,12 @@ module slp_cabac_enc
       .init_ready_i    (init_ready),
       .idle_state_i    (idle_state),
       .idle_reserve_o  (idle_reserve),
-      .slice_beat_o    (),
-      .slice_valid_o   (),
-      .slice_ready_i   (1'b0),
-      .slice_drop_o    (),
+      .in_beat_o       (rin_beat),
+      .in_valid_o      (rin_valid),
+      .in_ready_i      (rin_ready),
       .rec_beat_i      ('0),
       .rec_valid_i     (1'b0),
       .rec_ready_o     (),
-      .rin_beat_o      (job_rin_beat),
-      .rin_valid_o     (job_rin_valid),
-      .rin_ready_i     (job_rin_ready),
-      .rin_drop_o      (rin_drop),
       .sout_beat_i     (sout_beat),
       .sout_valid_i    (sout_valid),
       .sout_ready_o    (sout_ready),
@@ -280,21 +271,6 @@ module slp_cabac_enc
       .wdog_per_byte_o (wdog_per_byte),
       .wdog_per_block_o(wdog_per_block),
       .wait_mem_o      (wait_mem)
-  );
-
-  slp_job_rin u_rin (
-      .clk_i      (clk_i),
-      .rst_ni     (eng_rst_n),
-      .job_start_i(job_start),
-      .job_end_i  (job_end),
-      .abort_i    (flush),
-      .drop_i     (rin_drop),
-      .beat_i     (job_rin_beat),
-      .valid_i    (job_rin_valid),
-      .ready_o    (job_rin_ready),
-      .beat_o     (rin_beat),
-      .valid_o    (rin_valid),
-      .ready_i    (rin_ready)
   );
 
   slp_err u_err (

@@ -937,12 +937,17 @@ module avc_enc_env (
     end
   end
 
-  // record packet of the job: every beat full, the last one marked
+  // record packet of the job: every beat full, the last one marked; like the job unit's
+  // packet gate, the stream drops the rest of the packet on an abort
+  logic abort_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rin_valid <= 1'b0;
       rin <= '0;
+      abort_q <= 1'b0;
     end else begin
+      abort_q <= abort;
       logic busy;
       busy = rin_valid;
       if (rin_valid && rin_ready) begin
@@ -950,7 +955,14 @@ module avc_enc_env (
         busy = 1'b0;
         rin_valid <= 1'b0;
       end
-      if (!busy && in_job && beats_last && beats.size() != 0 && $urandom_range(0, 2) != 0) begin
+      // an abort stays high until the next start, when the next packet may already be queued
+      if (abort && !abort_q) begin
+        beats.delete();
+        busy = 1'b1;
+        rin_valid <= 1'b0;
+      end else if (!busy && in_job && beats_last && beats.size() != 0 && $urandom_range(
+              0, 2
+          ) != 0) begin
         rin_valid <= 1'b1;
         rin.data <= beats[0];
         rin.lo <= '0;
@@ -1065,7 +1077,7 @@ module avc_enc_env (
     @(posedge clk);
     job_start <= 1'b1;
     @(posedge clk);
-    job_start <= 1'b0;
+    job_start  <= 1'b0;
     host_abort <= 1'b0;
     in_job = 1'b1;
   endtask

@@ -34,7 +34,6 @@ module bits_dec_test #(
   logic job_start;
   slp_job_cfg_t job_cfg;
   logic abort;
-  logic drop;
   slp_rd_beat_t beat;
   logic beat_valid;
   logic beat_ready;
@@ -57,7 +56,6 @@ module bits_dec_test #(
       .job_start_i   (job_start),
       .job_cfg_i     (job_cfg),
       .abort_i       (abort),
-      .drop_i        (drop),
       .slice_beat_i  (beat),
       .slice_valid_i (beat_valid),
       .slice_ready_o (beat_ready),
@@ -105,7 +103,6 @@ module bits_dec_test #(
   int n_pass;
   int n_fail;
   int n_abort;
-  int n_drop;
   int n_rate;
   int n_resets;
   int n_ep;
@@ -250,6 +247,17 @@ module bits_dec_test #(
     dec_packet p;
     beat_valid = 1'b0;
     beat = drv_beat;
+    // the job unit withholds beats during an abort and drops the rest of the aborted packet
+    if (abort) begin
+      if (!job_start && drv_pkt < stream.size() && stream[drv_pkt] == cur) begin
+        drv_pkt++;
+        drv_byte = 0;
+        drv_first = 1'b1;
+        drv_empty_last = ($urandom_range(7) == 0);
+      end
+      drv_holding = 1'b0;
+      return;
+    end
     if (drv_holding) begin
       beat_valid = 1'b1;
       return;
@@ -258,6 +266,9 @@ module bits_dec_test #(
       return;
     end
     p = stream[drv_pkt];
+    if (!p.released) begin
+      return;
+    end
     if (!p.gapless && !force_start && $urandom_range(3) == 0) begin
       return;
     end
@@ -302,7 +313,7 @@ module bits_dec_test #(
     p = stream[drv_pkt];
     n_beats++;
     if (!p.released) begin
-      fail($sformatf("beat of packet %0d taken before its job start or drop", p.id));
+      fail($sformatf("beat of packet %0d taken before its job start", p.id));
     end
     drv_byte += drv_beat_bytes;
     drv_first = 1'b0;
@@ -387,7 +398,7 @@ module bits_dec_test #(
     return $urandom_range(limit);
   endfunction
 
-  // items in stream order: dropped packets and jobs
+  // jobs in stream order; the job unit passes no other packet
   task automatic add_items();
     dec_packet p;
     plan_e plan;
@@ -395,39 +406,19 @@ module bits_dec_test #(
     if ($urandom_range(24) == 0) begin
       plan = PlanRate;
     end
-    if (plan != PlanRate && $urandom_range(6) == 0) begin
-      p = make_packet(1'b0, PlanTrail);
-      p.id = stream.size();
-      stream.push_back(p);
-    end
     p = make_packet(1'b1, plan);
     p.id = stream.size();
     stream.push_back(p);
   endtask
 
-  // drops may go out any time after the job ahead of them has started
-  task automatic controller_drops();
-    if (next_item < stream.size() && !stream[next_item].own && !stream[next_item].released &&
-        $urandom_range(
-            5
-        ) == 0) begin
-      stream[next_item].released = 1'b1;
-      drop = 1'b1;
-      n_drop++;
-      next_item++;
-    end
-  endtask
-
   task automatic controller_drive();
     abort = abort_next;
     job_start = 1'b0;
-    drop = 1'b0;
     trail_check = 1'b0;
     win_take = '0;
     case (ctl_state)
       CtlIdle: begin
-        controller_drops();
-        if (next_item < stream.size() && stream[next_item].own && idle && !drop &&
+        if (next_item < stream.size() && stream[next_item].own && idle &&
             (force_start || $urandom_range(
                 2
             ) == 0)) begin
@@ -444,7 +435,6 @@ module bits_dec_test #(
       end
       CtlRun: begin
         int unsigned limit;
-        controller_drops();
         limit = int'(win_count);
         if (limit > TakeMax) begin
           limit = TakeMax;
@@ -483,14 +473,11 @@ module bits_dec_test #(
         end
       end
       CtlTrail: begin
-        controller_drops();
         win_take = TakeW'(late_take);
         n_late += (late_take != 0);
       end
-      CtlAbort: begin
-        controller_drops();
-      end
-      default: ;
+      CtlAbort: ;
+      default:  ;
     endcase
   endtask
 
@@ -606,8 +593,8 @@ module bits_dec_test #(
             n_abort++;
           end
           ctl_state = CtlIdle;
-        end else if (wait_cycles > 5000) begin
-          fail("not idle after abort");
+        end else if (wait_cycles > 2) begin
+          fail("not idle two cycles after the abort");
           ctl_state = CtlIdle;
         end
       end
@@ -619,7 +606,6 @@ module bits_dec_test #(
     rst_n = 1'b0;
     beat_valid = 1'b0;
     job_start = 1'b0;
-    drop = 1'b0;
     abort = 1'b0;
     abort_next = 1'b0;
     trail_check = 1'b0;
@@ -679,20 +665,18 @@ module bits_dec_test #(
     job_start = 1'b0;
     beat_valid = 1'b0;
     win_take = '0;
-    drop = 1'b0;
     trail_check = 1'b0;
 
     $display("dec: %0d jobs: %0d trailing passes, %0d trailing failures, %0d aborts", n_jobs,
              n_pass, n_fail, n_abort);
-    $display("dec: %0d dropped packets, %0d rate jobs (%0d of %0d cycles short), %0d resets",
-             n_drop, n_rate, rate_low, rate_cycles, n_resets);
+    $display("dec: %0d rate jobs (%0d of %0d cycles short), %0d resets", n_rate, rate_low,
+             rate_cycles, n_resets);
     $display("dec: %0d beats, %0d 0x000003 patterns, %0d takes after the check started", n_beats,
              n_ep, n_late);
     if (rate_low != 0) begin
       fail("window fell below the largest take with data waiting");
     end
-    if (n_pass < Jobs / 3 || n_fail < 10 || n_abort < 20 || n_drop < 20 || n_resets < 1 ||
-        n_late < 10) begin
+    if (n_pass < Jobs / 3 || n_fail < 10 || n_abort < 20 || n_resets < 1 || n_late < 10) begin
       fail("stimulus missed a case");
     end
     done = 1'b1;

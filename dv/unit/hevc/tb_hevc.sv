@@ -369,6 +369,22 @@ module tb_hevc;
   longint e_last;
   bit e_check;
 
+  // the walk is busy from taking a block until its done, unless an error stopped it
+  int e_open;
+  bit e_halted;
+
+  always @(posedge clk) begin
+    if (!rst_n || e_abort || e_job_start) begin
+      e_open   = 0;
+      e_halted = 1'b0;
+    end else begin
+      e_halted = e_halted || e_err.valid;
+      if (e_done_valid && e_open > 0) e_open--;
+      if (e_open > 0 && e_idle && !e_halted) fail("encoder walk idle with a block under way");
+      if (e_resid_valid && e_resid_ready) e_open++;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       e_resid_valid <= 1'b0;
@@ -388,11 +404,19 @@ module tb_hevc;
         e_resid_valid <= 1'b1;
       end
       if (rin_valid && rin_ready) begin
+        if (e_abort) fail("record beat taken during an abort");
         void'(rin_q.pop_front());
         void'(rin_last_q.pop_front());
         rin_valid <= 1'b0;
       end
-      if ((!rin_valid || rin_ready) && rin_q.size() != 0 && $urandom_range(99) >= rin_gap) begin
+      // like the job unit's packet gate, the stream drops the rest of the packet on an abort
+      if (e_abort) begin
+        rin_q.delete();
+        rin_last_q.delete();
+        rin_valid <= 1'b0;
+      end else if ((!rin_valid || rin_ready) && rin_q.size() != 0 && $urandom_range(
+              99
+          ) >= rin_gap) begin
         rin.data <= rin_q[0];
         rin.lo <= '0;
         rin.count <= 5'd16;
@@ -528,9 +552,9 @@ module tb_hevc;
       @(posedge clk);
     end
     if (e_exp_done.size() != 0 || e_ref.size() != 0) begin
-      $display("state: rd %0d pend %0d halt %0d active %0d resid v/r %b%b rin v/r %b%b item %0d",
-               u_enc.st_q, u_enc.pend_valid_q, u_enc.halt_q, u_enc.active_q, e_resid_valid,
-               e_resid_ready, rin_valid, rin_ready, u_enc.item_valid_q);
+      $display("state: rd %0d pend %0d halt %0d resid v/r %b%b rin v/r %b%b item %0d", u_enc.st_q,
+               u_enc.pend_valid_q, u_enc.halt_q, e_resid_valid, e_resid_ready, rin_valid,
+               rin_ready, u_enc.item_valid_q);
       fail($sformatf(
            "%s: timeout with %0d blocks and %0d bins left", name, e_exp_done.size(), e_ref.size()));
     end
@@ -600,7 +624,6 @@ module tb_hevc;
     start = cycle;
     while (!e_idle && cycle - start < 2000) @(posedge clk);
     if (!e_idle) fail($sformatf("%s: not idle after the abort", name));
-    if (rin_q.size() != 0) fail($sformatf("%s: %0d record beats not drained", name, rin_q.size()));
     e_check = 1;
     $display("%s: %s", name, (errors == errors_before) ? "ok" : "failed");
   endtask
@@ -788,7 +811,7 @@ module tb_hevc;
     blks.push_back(blk);
   endfunction
 
-  // abort the encoder in the middle of a job; the rest of the record packet is dropped
+  // abort the encoder in the middle of a job; the stream drops the rest of the record packet
   task automatic run_enc_cut(string name, ref tb_block_t blks[$]);
     longint start;
     int errors_before;
@@ -810,7 +833,6 @@ module tb_hevc;
     start = cycle;
     while (!e_idle && cycle - start < 5000) @(posedge clk);
     if (!e_idle) fail($sformatf("%s: not idle after the abort", name));
-    if (rin_q.size() != 0) fail($sformatf("%s: %0d record beats not drained", name, rin_q.size()));
     if (e_err_seen.size() != 0) fail($sformatf("%s: error %h", name, e_err_seen[0]));
     $display("%s: %s", name, (errors == errors_before) ? "ok" : "failed");
   endtask

@@ -20,7 +20,6 @@ module tb_job_eng
     input slp_rd_beat_t in_beat_i,
     input logic in_valid_i,
     output logic in_ready_o,
-    input logic in_drop_i,
     output slp_rec_beat_t rec_beat_o,
     output logic rec_valid_o,
     input logic rec_ready_i,
@@ -68,7 +67,7 @@ module tb_job_eng
   drove_t drove[int];
   int unsigned in_sum[int];
   int unsigned in_count[int];
-  int dropped_tags[$];
+  int unsigned stray_beats;
   int started_tags[$];
   int unsigned errors = 0;
   bit consumed_all = 1'b0;
@@ -81,10 +80,6 @@ module tb_job_eng
   int tag;
   int unsigned cycle;
   int unsigned begin_delay;
-  int unsigned drop_pending;
-  bit dropping;
-  int unsigned drop_bytes;
-  logic [15:0] drop_tag;
   bit own_live;
   bit own_done;
   int unsigned in_bytes;
@@ -137,8 +132,6 @@ module tb_job_eng
       state = EngIdle;
       tag = -1;
       running_tag = -1;
-      drop_pending = 0;
-      dropping = 1'b0;
       own_live = 1'b0;
       own_done = 1'b0;
       idle_state = IdleEmpty;
@@ -170,48 +163,30 @@ module tb_job_eng
         state = EngAbort;
         aborted = 1'b1;
         drove[tag].aborted = 1'b1;
+        own_live = 1'b0;
       end
       begin_o <= 1'b0;
       job_end_o <= 1'b0;
       ev_o <= '0;
       overflow_o <= 1'b0;
 
-      // input packets: drops first, then the running job's own packet
-      if (in_drop_i) begin
-        drop_pending++;
+      // input packets: the job unit passes only the running job's own packet, and none of it
+      // after an abort
+      if (in_valid_i && !own_live) begin
+        stray_beats++;
+        fail("input beat offered outside the running job's packet");
       end
-      if (in_take) begin
-        if (dropping) begin
-          for (int unsigned i = 0; i < 32'(in_beat_i.count); i++) begin
-            if (drop_bytes < 2) begin
-              drop_tag[8*drop_bytes+:8] = in_beat_i.data[8*(32'(in_beat_i.lo)+i)+:8];
-              drop_bytes++;
-            end
-          end
-          if (in_beat_i.last) begin
-            dropping = 1'b0;
-            dropped_tags.push_back(drop_bytes == 2 ? int'(drop_tag) : -1);
-          end
-        end else begin
-          for (int unsigned i = 0; i < 32'(in_beat_i.count); i++) begin
-            logic [7:0] b;
-            b = in_beat_i.data[8*(32'(in_beat_i.lo)+i)+:8];
-            if (!aborted) begin
-              sum = sum * 31 + 32'(b);
-              in_bytes++;
-            end
-          end
-          if (in_beat_i.last) begin
-            own_done = 1'b1;
-            own_live = 1'b0;
-          end
+      if (in_take && own_live) begin
+        for (int unsigned i = 0; i < 32'(in_beat_i.count); i++) begin
+          logic [7:0] b;
+          b   = in_beat_i.data[8*(32'(in_beat_i.lo)+i)+:8];
+          sum = sum * 31 + 32'(b);
+          in_bytes++;
         end
-      end
-      if (!dropping && !own_live && (drop_pending != 0) && !(state inside {EngRun, EngAbort} &&
-                                                              !own_done)) begin
-        dropping   = 1'b1;
-        drop_bytes = 0;
-        drop_pending--;
+        if (in_beat_i.last) begin
+          own_done = 1'b1;
+          own_live = 1'b0;
+        end
       end
 
       // port: begin when the head is offered, one cycle late like the real port
@@ -388,8 +363,9 @@ module tb_job_eng
         end
 
         // end once the input is read, the output written and the time spent
-        if (!rec_valid_o && !sout_valid_o && own_done &&
-            ((state == EngAbort) || (out_done && !plan.hang && (cycle >= plan.run_cycles)))) begin
+        if (!rec_valid_o && !sout_valid_o && ((state == EngAbort) ||
+                                              (own_done && out_done && !plan.hang &&
+                                               (cycle >= plan.run_cycles)))) begin
           state = EngEnd;
           job_end_o <= 1'b1;
           wait_o <= 1'b0;
@@ -422,10 +398,7 @@ module tb_job_eng
         end
       end
 
-      in_ready_o <= ($urandom_range(
-          99
-      ) < ready_pct) &&
-          (dropping || (drop_pending != 0) || ((state inside {EngRun, EngAbort}) && !own_done));
+      in_ready_o <= ($urandom_range(99) < ready_pct) && own_live;
 
       // context bank
       if (init_valid_i && (idle_state != IdleLoading)) begin

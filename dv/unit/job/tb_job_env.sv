@@ -139,17 +139,9 @@ module tb_job_env
   logic init_ready;
   slp_idle_e idle_state;
   logic idle_reserve;
-  slp_rd_beat_t slice_beat;
-  logic slice_valid;
-  logic slice_ready;
-  logic slice_drop;
   slp_rec_beat_t rec_beat;
   logic rec_valid;
   logic rec_ready;
-  slp_rd_beat_t rin_beat;
-  logic rin_valid;
-  logic rin_ready;
-  logic rin_drop;
   slp_byte_beat_t sout_beat;
   logic sout_valid;
   logic sout_ready;
@@ -172,7 +164,6 @@ module tb_job_env
   slp_rd_beat_t in_beat;
   logic in_valid;
   logic in_ready;
-  logic in_drop;
 
   slp_job #(
       .Encoder(Encoder)
@@ -247,17 +238,12 @@ module tb_job_env
       .init_ready_i    (init_ready),
       .idle_state_i    (idle_state),
       .idle_reserve_o  (idle_reserve),
-      .slice_beat_o    (slice_beat),
-      .slice_valid_o   (slice_valid),
-      .slice_ready_i   (slice_ready),
-      .slice_drop_o    (slice_drop),
+      .in_beat_o       (in_beat),
+      .in_valid_o      (in_valid),
+      .in_ready_i      (in_ready),
       .rec_beat_i      (rec_beat),
       .rec_valid_i     (rec_valid),
       .rec_ready_o     (rec_ready),
-      .rin_beat_o      (rin_beat),
-      .rin_valid_o     (rin_valid),
-      .rin_ready_i     (rin_ready),
-      .rin_drop_o      (rin_drop),
       .sout_beat_i     (sout_beat),
       .sout_valid_i    (sout_valid),
       .sout_ready_o    (sout_ready),
@@ -346,12 +332,6 @@ module tb_job_env
       .rready_i (rready)
   );
 
-  assign in_beat = Encoder ? rin_beat : slice_beat;
-  assign in_valid = Encoder ? rin_valid : slice_valid;
-  assign in_drop = Encoder ? rin_drop : slice_drop;
-  assign slice_ready = !Encoder && in_ready;
-  assign rin_ready = Encoder && in_ready;
-
   tb_job_eng #(
       .Encoder(Encoder)
   ) u_eng (
@@ -371,7 +351,6 @@ module tb_job_env
       .in_beat_i     (in_beat),
       .in_valid_i    (in_valid),
       .in_ready_o    (in_ready),
-      .in_drop_i     (in_drop),
       .rec_beat_o    (rec_beat),
       .rec_valid_o   (rec_valid),
       .rec_ready_i   (rec_ready),
@@ -442,9 +421,9 @@ module tb_job_env
         u_dut.u_fetch.nx_state_q, u_dut.u_fetch.err_q, u_dut.u_seq.run_valid_q,
         u_dut.u_seq.cls_valid_q, u_dut.u_seq.cls_closed_q, u_dut.u_seq.cq_count_q,
         u_dut.u_seq.cw_state_q);
-    $display("  head %b idle %b idle state %0d, model state %0d tag %h own done %b, drops %0d",
+    $display("  head %b idle %b idle state %0d, model state %0d tag %h own done %b, skips %0d",
              head_valid, eng_idle, idle_state, u_eng.state, u_eng.running_tag, u_eng.own_done,
-             u_eng.drop_pending);
+             u_dut.u_gate.skip_q);
     $display("  ring full %b hold %b pending %h out cmd %b slot %0d tail %0d head %0d",
              u_dut.u_seq.ring_full, u_dut.u_seq.hold_q, u_dut.wr_pending,
              u_dut.u_seq.out_cmd_pend_q, u_dut.u_seq.cq_q[0].slot, u_dut.cmpl_tail,
@@ -1305,7 +1284,7 @@ module tb_job_env
     j.code = ErrAxiRead;
     at = Encoder ? j.record_addr : j.slice_addr;
     u_mem.add_region(at, at, 1'b1, 1'b0, AxiRespSlvErr, 0, 1'b0);
-    u_eng.dropped_tags.delete();
+    u_eng.stray_beats = 0;
     submit(h);
     submit(j);
     wait_running(h.tag);
@@ -1314,12 +1293,14 @@ module tb_job_env
     collect(2);
     u_mem.clear_regions();
     wait_cycles(50);
-    if ((u_eng.dropped_tags.size() != 1) || (u_eng.dropped_tags[0] != j.tag)) begin
-      fail(
-          $sformatf(
-          "the failed prefetched job's input was not dropped (%0d drops)", u_eng.dropped_tags.size()
-          ));
+    if (u_eng.stray_beats != 0) begin
+      fail("input of the failed prefetched job reached the engine");
     end
+
+    // the job behind them reads exactly its own packet
+    j = new_job();
+    submit(j);
+    collect(1);
 
     // descriptor read error
     j = new_job();

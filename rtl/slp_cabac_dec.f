@@ -36,4 +36,5 @@ rtl/hevc/slp_hevc_dec_req.sv
 rtl/hevc/slp_hevc_dec_res.sv
 rtl/hevc/slp_hevc_dec_rec.sv
 rtl/hevc/slp_hevc_dec.sv
+rtl/top/slp_core.sv
 rtl/top/slp_cabac_dec.sv

@@ -34,4 +34,5 @@ rtl/hevc/slp_hevc_pkg.sv
 rtl/hevc/slp_hevc_enc_prep.sv
 rtl/hevc/slp_hevc_enc_emit.sv
 rtl/hevc/slp_hevc_enc.sv
+rtl/top/slp_core.sv
 rtl/top/slp_cabac_enc.sv

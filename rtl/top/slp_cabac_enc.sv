@@ -1,341 +1,35 @@
 module slp_cabac_enc
   import slp_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic                psel_i,
-    input  logic                penable_i,
-    input  logic                pwrite_i,
-    input  logic [ApbAddrW-1:0] paddr_i,
-    input  logic [ApbDataW-1:0] pwdata_i,
-    input  logic [         3:0] pstrb_i,
-    input  logic [         2:0] pprot_i,
-    output logic                pready_o,
-    output logic [ApbDataW-1:0] prdata_o,
-    output logic                pslverr_o,
-    output logic [  AxiIdW-1:0] axi_awid_o,
-    output logic [   AddrW-1:0] axi_awaddr_o,
-    output logic [         7:0] axi_awlen_o,
-    output logic [         2:0] axi_awsize_o,
-    output logic [         1:0] axi_awburst_o,
-    output logic [         3:0] axi_awcache_o,
-    output logic [         2:0] axi_awprot_o,
-    output logic                axi_awvalid_o,
-    input  logic                axi_awready_i,
-    output logic [AxiDataW-1:0] axi_wdata_o,
-    output logic [AxiStrbW-1:0] axi_wstrb_o,
-    output logic                axi_wlast_o,
-    output logic                axi_wvalid_o,
-    input  logic                axi_wready_i,
-    input  logic [  AxiIdW-1:0] axi_bid_i,
-    input  logic [         1:0] axi_bresp_i,
-    input  logic                axi_bvalid_i,
-    output logic                axi_bready_o,
-    output logic [  AxiIdW-1:0] axi_arid_o,
-    output logic [   AddrW-1:0] axi_araddr_o,
-    output logic [         7:0] axi_arlen_o,
-    output logic [         2:0] axi_arsize_o,
-    output logic [         1:0] axi_arburst_o,
-    output logic [         3:0] axi_arcache_o,
-    output logic [         2:0] axi_arprot_o,
-    output logic                axi_arvalid_o,
-    input  logic                axi_arready_i,
-    input  logic [  AxiIdW-1:0] axi_rid_i,
-    input  logic [AxiDataW-1:0] axi_rdata_i,
-    input  logic [         1:0] axi_rresp_i,
-    input  logic                axi_rlast_i,
-    input  logic                axi_rvalid_i,
-    output logic                axi_rready_o,
-    output logic                irq_o,
-    input  logic                syn_req_valid_i,
-    output logic                syn_req_ready_o,
-    input  slp_syn_req_t        syn_req_i,
-    output logic                syn_rsp_valid_o,
-    input  logic                syn_rsp_ready_i,
-    output slp_syn_rsp_t        syn_rsp_o
+    `include "slp_cabac_ports.svh"
 );
 
-`include "slp_assert.svh"
+  `include "slp_assert.svh"
 
-  // resets
-  logic pin_rst_n;
-  logic eng_rst_req;
-  logic eng_rst_n;
+  localparam bit Encoder = 1'b1;
 
-  slp_rst_sync u_pin_rst (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(1'b0),
-      .rst_no (pin_rst_n)
-  );
+  `include "slp_cabac_core.svh"
 
-  // the soft reset clears the engine synchronizer on the clock, so no gate sits on the
-  // asynchronous reset path
-  slp_rst_sync u_eng_rst (
-      .clk_i  (clk_i),
-      .rst_ni (pin_rst_n),
-      .clear_i(eng_rst_req),
-      .rst_no (eng_rst_n)
-  );
-
-  // job sequencing
-  logic drain;
-  logic port_idle;
-  logic head_valid;
-  logic [JobTagW-1:0] head_tag;
-  logic begin_job;
-  logic job_start;
-  slp_job_cfg_t job_cfg;
-  logic job_active;
-  logic job_end;
-  logic eng_idle;
-  logic abort;
-  logic flush;
-  logic wait_mem;
-  logic wait_syn;
-
-  // tables and contexts
-  logic tbl_load;
-  slp_rd_beat_t tbl_beat;
-  logic tbl_valid;
-  logic tbl_ready;
-  logic tables_valid;
-  logic tbl_busy;
-  logic init_start;
-  slp_rd_beat_t init_beat;
-  logic init_valid;
-  logic init_ready;
-  slp_idle_e idle_state;
-  logic idle_reserve;
-  logic snapshot;
-  slp_ctx_rd_t [3:0] ctx_rd;
-  logic [3:0][StateW-1:0] ctx_state;
-  slp_ctx_wr_t [1:0] ctx_wr;
-
-  // coefficient records in, slice bytes out
-  slp_rd_beat_t rin_beat;
-  logic rin_valid;
-  logic rin_ready;
+  // packer
   logic avc_rin_ready;
   logic hevc_rin_ready;
-  slp_byte_beat_t sout_beat;
-  logic sout_valid;
-  logic sout_ready;
-  logic overflow;
   logic bits_done;
-  logic [31:0] stream_bytes;
   slp_pack_t pack;
   logic pack_valid;
   logic pack_ready;
   logic stall_run;
 
-  // bin requests
+  // bins
   slp_enc_bin_t bin_req;
-  logic bin_req_valid;
-  logic bin_req_ready;
   slp_enc_bin_t avc_bin_req;
-  logic avc_bin_req_valid;
-  logic avc_bin_req_ready;
   slp_enc_bin_t hevc_bin_req;
-  logic hevc_bin_req_valid;
-  logic hevc_bin_req_ready;
-
-  // residual blocks
-  slp_resid_t resid;
-  logic avc_resid_valid;
-  logic avc_resid_ready;
-  logic hevc_resid_valid;
-  logic hevc_resid_ready;
-  logic avc_done_valid;
-  logic avc_done_cbf;
-  logic [SbCountW-1:0] avc_done_sb_count;
-  logic hevc_done_valid;
-  logic hevc_done_cbf;
-  logic [SbCountW-1:0] hevc_done_sb_count;
-  slp_unit_t unit;
-  logic unit_valid;
-  logic unit_ready;
-  slp_nbr_req_t nbr_req;
-  logic nbr_ready;
-  logic nbr_rsp_valid;
-  logic [NbrFlagsW-1:0] nbr_rsp;
-
-  // errors and statistics
-  slp_err_ev_t [ErrSrcN-1:0] err_ev;
-  logic err_valid;
-  slp_err_e err_code;
-  logic [31:0] err_pos;
-  logic [31:0] wdog_base;
-  logic [31:0] wdog_per_byte;
-  logic [31:0] wdog_per_block;
-  logic [31:0] regular_bins;
-  logic [31:0] bypass_bins;
-  logic [15:0] term_bins;
-  logic [15:0] blocks;
-  slp_job_stats_t stats;
-  logic bits_idle;
-  logic arith_idle;
-  logic avc_idle;
-  logic hevc_idle;
-  logic nbr_idle;
-
-  slp_job #(
-      .Encoder(1'b1)
-  ) u_job (
-      .clk_i           (clk_i),
-      .rst_ni          (pin_rst_n),
-      .eng_rst_ni      (eng_rst_n),
-      .psel_i          (psel_i),
-      .penable_i       (penable_i),
-      .pwrite_i        (pwrite_i),
-      .paddr_i         (paddr_i),
-      .pwdata_i        (pwdata_i),
-      .pstrb_i         (pstrb_i),
-      .pprot_i         (pprot_i),
-      .pready_o        (pready_o),
-      .prdata_o        (prdata_o),
-      .pslverr_o       (pslverr_o),
-      .axi_awid_o      (axi_awid_o),
-      .axi_awaddr_o    (axi_awaddr_o),
-      .axi_awlen_o     (axi_awlen_o),
-      .axi_awsize_o    (axi_awsize_o),
-      .axi_awburst_o   (axi_awburst_o),
-      .axi_awcache_o   (axi_awcache_o),
-      .axi_awprot_o    (axi_awprot_o),
-      .axi_awvalid_o   (axi_awvalid_o),
-      .axi_awready_i   (axi_awready_i),
-      .axi_wdata_o     (axi_wdata_o),
-      .axi_wstrb_o     (axi_wstrb_o),
-      .axi_wlast_o     (axi_wlast_o),
-      .axi_wvalid_o    (axi_wvalid_o),
-      .axi_wready_i    (axi_wready_i),
-      .axi_bid_i       (axi_bid_i),
-      .axi_bresp_i     (axi_bresp_i),
-      .axi_bvalid_i    (axi_bvalid_i),
-      .axi_bready_o    (axi_bready_o),
-      .axi_arid_o      (axi_arid_o),
-      .axi_araddr_o    (axi_araddr_o),
-      .axi_arlen_o     (axi_arlen_o),
-      .axi_arsize_o    (axi_arsize_o),
-      .axi_arburst_o   (axi_arburst_o),
-      .axi_arcache_o   (axi_arcache_o),
-      .axi_arprot_o    (axi_arprot_o),
-      .axi_arvalid_o   (axi_arvalid_o),
-      .axi_arready_i   (axi_arready_i),
-      .axi_rid_i       (axi_rid_i),
-      .axi_rdata_i     (axi_rdata_i),
-      .axi_rresp_i     (axi_rresp_i),
-      .axi_rlast_i     (axi_rlast_i),
-      .axi_rvalid_i    (axi_rvalid_i),
-      .axi_rready_o    (axi_rready_o),
-      .irq_o           (irq_o),
-      .eng_rst_req_o   (eng_rst_req),
-      .drain_o         (drain),
-      .port_idle_i     (port_idle),
-      .head_valid_o    (head_valid),
-      .head_tag_o      (head_tag),
-      .begin_i         (begin_job),
-      .job_start_o     (job_start),
-      .job_cfg_o       (job_cfg),
-      .job_active_o    (job_active),
-      .job_end_i       (job_end),
-      .eng_idle_i      (eng_idle),
-      .tbl_load_o      (tbl_load),
-      .tbl_beat_o      (tbl_beat),
-      .tbl_valid_o     (tbl_valid),
-      .tbl_ready_i     (tbl_ready),
-      .tables_valid_i  (tables_valid),
-      .tbl_busy_i      (tbl_busy),
-      .init_start_o    (init_start),
-      .init_beat_o     (init_beat),
-      .init_valid_o    (init_valid),
-      .init_ready_i    (init_ready),
-      .idle_state_i    (idle_state),
-      .idle_reserve_o  (idle_reserve),
-      .in_beat_o       (rin_beat),
-      .in_valid_o      (rin_valid),
-      .in_ready_i      (rin_ready),
-      .rec_beat_i      ('0),
-      .rec_valid_i     (1'b0),
-      .rec_ready_o     (),
-      .sout_beat_i     (sout_beat),
-      .sout_valid_i    (sout_valid),
-      .sout_ready_o    (sout_ready),
-      .overflow_i      (overflow),
-      .err_o           (err_ev[ErrSrcJob]),
-      .err_valid_i     (err_valid),
-      .err_code_i      (err_code),
-      .err_pos_i       (err_pos),
-      .stats_i         (stats),
-      .wdog_base_o     (wdog_base),
-      .wdog_per_byte_o (wdog_per_byte),
-      .wdog_per_block_o(wdog_per_block),
-      .wait_mem_o      (wait_mem)
-  );
-
-  slp_err u_err (
-      .clk_i           (clk_i),
-      .rst_ni          (eng_rst_n),
-      .job_start_i     (job_start),
-      .job_active_i    (job_active),
-      .job_end_i       (job_end),
-      .ev_i            (err_ev),
-      .byte_pos_i      (stream_bytes),
-      .wdog_base_i     (wdog_base),
-      .wdog_per_byte_i (wdog_per_byte),
-      .wdog_per_block_i(wdog_per_block),
-      .slice_len_i     (job_cfg.slice_len),
-      .blocks_i        (blocks),
-      .wait_i          (wait_mem || wait_syn),
-      .abort_o         (abort),
-      .err_valid_o     (err_valid),
-      .err_code_o      (err_code),
-      .err_pos_o       (err_pos)
-  );
-
-  slp_ctx u_ctx (
-      .clk_i         (clk_i),
-      .rst_ni        (eng_rst_n),
-      .swap_i        (job_start),
-      .rd_i          (ctx_rd),
-      .rd_state_o    (ctx_state),
-      .wr_i          (ctx_wr),
-      .init_start_i  (init_start),
-      .init_beat_i   (init_beat),
-      .init_valid_i  (init_valid),
-      .init_ready_o  (init_ready),
-      .snapshot_i    (snapshot),
-      .idle_reserve_i(idle_reserve),
-      .invalidate_i  (abort),
-      .idle_state_o  (idle_state)
-  );
 
   slp_arith_enc u_arith (
-      .clk_i         (clk_i),
-      .rst_ni        (eng_rst_n),
-      .job_start_i   (job_start),
-      .abort_i       (flush),
-      .tbl_load_i    (tbl_load),
-      .tbl_beat_i    (tbl_beat),
-      .tbl_valid_i   (tbl_valid),
-      .tbl_ready_o   (tbl_ready),
-      .tables_valid_o(tables_valid),
-      .tbl_busy_o    (tbl_busy),
-      .req_i         (bin_req),
-      .req_valid_i   (bin_req_valid),
-      .req_ready_o   (bin_req_ready),
-      .ctx_rd_o      (ctx_rd),
-      .ctx_state_i   (ctx_state),
-      .ctx_wr_o      (ctx_wr),
-      .pack_o        (pack),
-      .pack_valid_o  (pack_valid),
-      .pack_ready_i  (pack_ready),
-      .stall_run_o   (stall_run),
-      .err_o         (err_ev[ErrSrcArith]),
-      .regular_bins_o(regular_bins),
-      .bypass_bins_o (bypass_bins),
-      .term_bins_o   (term_bins),
-      .idle_o        (arith_idle)
+      `include "slp_cabac_arith.svh"
+      .pack_o      (pack),
+      .pack_valid_o(pack_valid),
+      .pack_ready_i(pack_ready),
+      .stall_run_o (stall_run)
   );
 
   slp_bits_enc u_bits (
@@ -358,53 +52,9 @@ module slp_cabac_enc
   );
 
   slp_port_enc u_port (
-      .clk_i               (clk_i),
-      .rst_ni              (eng_rst_n),
-      .syn_req_valid_i     (syn_req_valid_i),
-      .syn_req_ready_o     (syn_req_ready_o),
-      .syn_req_i           (syn_req_i),
-      .syn_rsp_valid_o     (syn_rsp_valid_o),
-      .syn_rsp_ready_i     (syn_rsp_ready_i),
-      .syn_rsp_o           (syn_rsp_o),
-      .drain_i             (drain),
-      .idle_o              (port_idle),
-      .head_valid_i        (head_valid),
-      .head_tag_i          (head_tag),
-      .begin_o             (begin_job),
-      .job_start_i         (job_start),
-      .job_cfg_i           (job_cfg),
-      .abort_i             (abort),
-      .job_end_o           (job_end),
-      .err_o               (err_ev[ErrSrcPort]),
-      .blocks_o            (blocks),
-      .wait_o              (wait_syn),
-      .unit_o              (unit),
-      .unit_valid_o        (unit_valid),
-      .unit_ready_i        (unit_ready),
-      .snapshot_o          (snapshot),
-      .resid_o             (resid),
-      .avc_resid_valid_o   (avc_resid_valid),
-      .avc_resid_ready_i   (avc_resid_ready),
-      .hevc_resid_valid_o  (hevc_resid_valid),
-      .hevc_resid_ready_i  (hevc_resid_ready),
-      .avc_done_valid_i    (avc_done_valid),
-      .avc_done_cbf_i      (avc_done_cbf),
-      .avc_done_sb_count_i (avc_done_sb_count),
-      .hevc_done_valid_i   (hevc_done_valid),
-      .hevc_done_cbf_i     (hevc_done_cbf),
-      .hevc_done_sb_count_i(hevc_done_sb_count),
-      .bin_req_o           (bin_req),
-      .bin_req_valid_o     (bin_req_valid),
-      .bin_req_ready_i     (bin_req_ready),
-      .avc_bin_req_i       (avc_bin_req),
-      .avc_bin_req_valid_i (avc_bin_req_valid),
-      .avc_bin_req_ready_o (avc_bin_req_ready),
-      .hevc_bin_req_i      (hevc_bin_req),
-      .hevc_bin_req_valid_i(hevc_bin_req_valid),
-      .hevc_bin_req_ready_o(hevc_bin_req_ready),
-      .bits_done_i         (bits_done),
-      .eng_idle_i          (eng_idle),
-      .arith_idle_i        (arith_idle)
+      `include "slp_cabac_port.svh"
+      .bits_done_i (bits_done),
+      .arith_idle_i(arith_idle)
   );
 
   slp_avc_enc u_avc (
@@ -413,12 +63,12 @@ module slp_cabac_enc
       .job_start_i    (job_start),
       .job_cfg_i      (job_cfg),
       .abort_i        (flush),
+      .rin_i          (in_beat),
+      .rin_valid_i    (in_valid && (job_cfg.standard != StdHevc)),
+      .rin_ready_o    (avc_rin_ready),
       .resid_i        (resid),
       .resid_valid_i  (avc_resid_valid),
       .resid_ready_o  (avc_resid_ready),
-      .rin_i          (rin_beat),
-      .rin_valid_i    (rin_valid && (job_cfg.standard != StdHevc)),
-      .rin_ready_o    (avc_rin_ready),
       .bin_req_o      (avc_bin_req),
       .bin_req_valid_o(avc_bin_req_valid),
       .bin_req_ready_i(avc_bin_req_ready),
@@ -436,30 +86,18 @@ module slp_cabac_enc
       .idle_o         (avc_idle)
   );
 
-  slp_nbr u_nbr (
-      .clk_i      (clk_i),
-      .rst_ni     (eng_rst_n),
-      .job_start_i(job_start),
-      .job_end_i  (job_end),
-      .req_i      (nbr_req),
-      .req_ready_o(nbr_ready),
-      .rsp_valid_o(nbr_rsp_valid),
-      .rsp_o      (nbr_rsp),
-      .idle_o     (nbr_idle)
-  );
-
   slp_hevc_enc u_hevc (
       .clk_i          (clk_i),
       .rst_ni         (eng_rst_n),
       .job_start_i    (job_start),
       .job_cfg_i      (job_cfg),
       .abort_i        (flush),
+      .rin_i          (in_beat),
+      .rin_valid_i    (in_valid && (job_cfg.standard == StdHevc)),
+      .rin_ready_o    (hevc_rin_ready),
       .resid_i        (resid),
       .resid_valid_i  (hevc_resid_valid),
       .resid_ready_o  (hevc_resid_ready),
-      .rin_i          (rin_beat),
-      .rin_valid_i    (rin_valid && (job_cfg.standard == StdHevc)),
-      .rin_ready_o    (hevc_rin_ready),
       .bin_req_o      (hevc_bin_req),
       .bin_req_valid_o(hevc_bin_req_valid),
       .bin_req_ready_i(hevc_bin_req_ready),
@@ -471,22 +109,14 @@ module slp_cabac_enc
   );
 
   // record stream goes to the walk of the running standard
-  assign rin_ready = (job_cfg.standard == StdHevc) ? hevc_rin_ready : avc_rin_ready;
+  assign in_ready   = (job_cfg.standard == StdHevc) ? hevc_rin_ready : avc_rin_ready;
 
-  // the soft reset's drain withdraws stream beats and kills the running job, so the
-  // engine units flush as on an abort before the reset reaches them
-  assign flush = abort || drain;
-
-  assign eng_idle = bits_idle && arith_idle && avc_idle && hevc_idle && nbr_idle;
-
-  assign stats.regular_bins = regular_bins;
-  assign stats.bypass_bins = bypass_bins;
-  assign stats.term_bins = term_bins;
-  assign stats.blocks = blocks;
-  assign stats.stream_bytes = stream_bytes;
-  assign stats.record_bytes = '0;
+  // no record output in the encoder
+  assign rec_beat   = '0;
+  assign rec_valid  = 1'b0;
+  assign byte_pos   = stream_bytes;
+  assign units_wait = wait_syn;
 
   `SLP_ASSERT_KNOWN(syn_rsp_valid_known, syn_rsp_valid_o)
-  `SLP_ASSERT_KNOWN(irq_known, irq_o)
 
 endmodule

@@ -22,7 +22,7 @@ wall-clock time-out or a row whose text is gone fails the target.
    * - Result
      - Rows
    * - killed by the unit test named in the table
-     - 29
+     - 28
    * - proved equivalent at the unit's ports
      - 1 (M16, ``make mutants-equiv``)
    * - waived
@@ -37,3 +37,9 @@ every block reaches through a block start that clears it. The proof in
 ``dv/mutants/equiv/M16`` applies the row to a copy and shows with eqy that
 ``slp_hevc_dec_req`` keeps its ports, the loop that carries the argument
 being proved from reset with the PDR engine (about nine minutes).
+
+M15 left the table when its line went away, because the encoder record
+stream now passes the packet gate of ``slp_job``. M05 survived once the
+H.265 encoder walk stopped emptying its record packet after an abort, and is
+killed again by a check that the walk is never idle while a block is under
+way.

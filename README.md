@@ -82,7 +82,7 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 | worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.284 | `make corrupt` |
 | job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
 | RTL lines and branches covered | 90 % | 99.8 % and 98.7 % | `make coverage` |
-| mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 1 proved, 0 waived | `make mutants` |
+| mutants killed or proved equivalent | 30, at most 2 waived | 28 killed, 1 proved, 0 waived (M15's line is gone) | `make mutants` |
 
 In the campaign the unflagged slices wrote only in-range coefficients, and
 the error codes equal the reference model's for every slice. The flagged

@@ -17,10 +17,15 @@ Units
    * - Module
      - Variant
      - Contents
+   * - ``slp_core``
+     - both
+     - reset synchronizers, ``slp_job``, ``slp_err``, ``slp_ctx``,
+       ``slp_nbr`` and the statistics wiring, shared by both top levels
    * - ``slp_job``
      - both
      - registers, descriptor ring, job sequencing, table load, AXI4 master
-       with its read and write streams, completion ring, interrupt, soft reset
+       with its read and write streams, packet gate, completion ring,
+       interrupt, soft reset
    * - ``slp_err``
      - both
      - first error of the running job, abort, watchdog
@@ -57,7 +62,7 @@ A job that fails before it runs (descriptor check, read error on its
 descriptor, init states or first input data, or invalid tables) never
 raises ``head_valid_o``. It completes with its error as soon as it is
 the head, and the slice or record data already requested for it is dropped
-with ``slice_drop_o`` or ``rin_drop_o``.
+by the packet gate.
 
 The port holds a begin request until ``head_valid_o`` is high and then
 compares tags. On a match it pulses ``begin_o``. ``slp_job`` answers with a
@@ -83,10 +88,9 @@ The port pulses ``job_end_o`` once when the running job is finished:
 ``slp_err`` raises ``abort_o`` on the first error of the running job and
 holds it until the next ``job_start_i``. Every unit stops its work for the
 job on ``abort_i``, discards its queued work, and raises ``idle_o`` when
-nothing of the job is left in it. The bit window drops the rest of the
-job's slice packet, so ``idle_o`` of ``slp_bits_dec`` may take as long as
-the rest of the packet takes to arrive. ``slp_job`` cancels the job's read
-commands on abort so that the rest arrives quickly.
+nothing of the job is left in it. The packet gate drops the rest of the
+job's input packet, so no consumer waits for it, and ``slp_job`` cancels the
+job's read commands on abort so that the rest arrives quickly.
 
 After ``job_end_i``, ``slp_job`` waits for the B response of every data
 write of the job, writes the completion record, advances the completion head
@@ -104,11 +108,15 @@ beat of a burst that returned an error response. The job that owns the
 packet has been charged with the error, and the consumer treats the data as
 undefined.
 
-A consumer takes a packet only between ``job_start_i`` and the job's end. A
-``drop`` pulse tells the consumer to discard the next packet that it has not
-started, and ``abort_i`` makes it discard the rest of the current one. The
-stream delivers packets in job order, so a drop never touches the data of
-another job.
+The job input stream (slice bytes in the decoder, records in the encoder)
+passes a packet gate in ``slp_job`` before it reaches the engine as
+``in_beat_o``, ``in_valid_o`` and ``in_ready_i``. The gate passes only the
+running job's own packet, from the cycle after ``job_start_o``. It drops the
+packet of a job that fails before it runs, and the rest of the running job's
+packet from the first cycle of its abort or from its end. The stream
+delivers packets in job order, so the consumers (``slp_bits_dec`` and the
+encoder walks) never see another job's data and never empty a packet
+themselves.
 
 Decoder bit window
 ------------------

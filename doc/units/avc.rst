@@ -173,10 +173,10 @@ Abort
 
 On ``abort_i`` a walk stops issuing requests, forgets its requests in flight
 and any record not yet written, takes no further units or blocks until the
-next ``job_start_i``, and reports at most one error per job. The encoder also
-takes and drops the rest of the job's record packet, up to the beat with
-``last``, before it raises ``idle_o``. A line buffer request already on offer
-is completed first.
+next ``job_start_i``, and reports at most one error per job. The encoder
+takes no further record beat, because the packet gate of ``slp_job`` drops
+the rest of the job's record packet, and raises ``idle_o`` without waiting
+for it. A line buffer request already on offer is completed first.
 
 Verification
 ------------

@@ -78,8 +78,8 @@ Outputs
      - the job's packet is not complete, fewer than 32 bits are stored, the
        hold and the stage are empty and no beat of the packet is offered
    * - ``idle_o``
-     - the job's packet is complete (or was discarded after an abort) and
-       the hold, the stage and the store are empty
+     - the job's packet is complete (or ended by an abort) and the hold,
+       the stage and the store are empty
 
 With *P* payload bits taken and payload byte *k* stored at offset
 *index(k)* from the slice start, ``byte_pos_o`` is 0 for *P* = 0 and
@@ -89,20 +89,16 @@ in ``stream_bytes_o`` includes a 0x03 that ends the packet after the last
 payload byte. Note that ``idle_o`` can rise while a job runs, once every
 bit of a complete packet has been taken.
 
-Packets, drops and aborts
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Packets and aborts
+~~~~~~~~~~~~~~~~~~
 
-The unit takes no beat of the job's own packet before ``job_start_i``. A
-``drop_i`` pulse names a packet behind the job's own packet if it comes
-between ``job_start_i`` (inclusive) and the cycle in which the last beat of
-that packet is taken. Otherwise it names the next packet not yet started.
-Dropped packets are taken at full rate and discarded. Up to 16 drops can be
-pending.
-
-``abort_i`` empties the hold, the stage and the store at the end of its first
-cycle, and the rest of the job's packet is then taken at full rate and
-discarded. ``job_start_i`` wins over ``abort_i`` in the same cycle, so an
-abort held until the start of the next job does not touch that job.
+The stream carries only the running job's own packet, because the packet
+gate of ``slp_job`` drops every other one. The unit takes no beat before
+``job_start_i``. ``abort_i`` empties the hold, the stage and the store at
+the end of its first cycle and ends the packet there, since the gate
+withholds the rest of an aborted job's packet, so ``idle_o`` is high from
+the next cycle. ``job_start_i`` wins over ``abort_i`` in the same cycle, so
+an abort held until the start of the next job does not touch that job.
 ``job_start_i`` may come only while ``idle_o`` is high. Beats with ``err``
 set are used like any other, because the job has already been charged with
 the error.
@@ -155,7 +151,7 @@ Decoder checks
    * - ``start_when_idle``
      - ``job_start_i`` only while ``idle_o`` is high
    * - ``store_tail_clear``, ``store_in_range``, ``stage_in_range``,
-       ``hold_in_range``, ``drops_bounded``
+       ``hold_in_range``
      - internal invariants
 
 Encoder packer
@@ -251,8 +247,8 @@ counts up to the window, and compares every window bit, ``win_count_o``,
 ``win_final_o``, ``win_bitpos_o`` and ``byte_pos_o`` with the model in every
 cycle. Jobs end in a trailing check (clean, with a nonzero byte in the zero
 tail, or started before the stop bit, with the error position checked) or in
-an abort at a random point. Dropped packets are issued both behind and ahead
-of the job's own packet. Some jobs take 24 bits in every cycle to check the
+an abort at a random point, after which the stream, like the gate, drops the
+rest of the packet and the unit must be idle within two cycles. Some jobs take 24 bits in every cycle to check the
 refill rate and the prefill latency, and the unit is reset in mid-job with a
 job and a beat in the first cycle after the reset.
 

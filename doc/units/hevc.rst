@@ -257,8 +257,9 @@ Abort and reset
 ``abort_i`` and ``job_start_i`` clear both walks: requests in flight are
 forgotten, the decoder's queued records are dropped, and the error of the job
 is cleared. Results that arrive without an outstanding request are ignored.
-After an abort the encoder takes and drops the rest of the job's record
-packet, up to the beat with ``last``, before it raises ``idle_o``. Sign
+After an abort the encoder takes no further record beat and raises
+``idle_o`` without waiting for the rest of the packet, which the packet gate
+of ``slp_job`` drops. Sign
 hiding comes from ``job_cfg_i.sign_hiding`` and applies when
 ``tq_bypass`` is 0 and the first and last significant scan positions of a
 sub-block are more than three apart.

@@ -5,7 +5,7 @@ Job control
 the interrupt, reads job descriptors, prepares each job, offers it to the
 syntax port, and writes a completion record when the job is over. Its bus
 side, ``slp_axi``, is described in the AXI4 master section. The unit is built
-from four blocks.
+from five blocks.
 
 .. list-table::
    :header-rows: 1
@@ -23,6 +23,8 @@ from four blocks.
        write, error charging
    * - ``slp_job_srst``
      - soft reset sequencer, ``BUS_HANG``
+   * - ``slp_job_gate``
+     - packet gate on the job input stream (slice bytes or records)
 
 Resets
 ------
@@ -239,8 +241,9 @@ from ``job_start_o`` to ``job_end_i``, both included). There:
 * an encoder job whose byte packet had no beat with ``last`` sends an empty
   beat with ``last`` to close it.
 * the record byte count is sampled: ``rec_bytes_o`` of ``slp_axi`` for the
-  decoder, and for the encoder the record bytes taken by the walks while the
-  job was active and had no error (``stats_i.record_bytes`` is not used).
+  decoder, and for the encoder the bytes of the job's own record packet
+  taken by the walks while the job was active and had no error
+  (``stats_i.record_bytes`` is not used).
 
 The job enters the completion queue in the cycle after its packet is closed.
 A job without an error code but with ``overflow_i`` seen gets
@@ -293,10 +296,9 @@ Not-run jobs
 
 A retired job goes through closing and the completion queue like any other,
 in ring order, with the ``NotRun`` flag, its code and zero statistics. If
-its input read command was taken, ``slice_drop_o`` (decoder) or
-``rin_drop_o`` (encoder) pulses and ``rd_cancel_i`` cancels the read, both
-in the cycle after the retirement. Successive retirements give one drop pulse
-each. A snapshot job following a retired job always fails with
+its input read command was taken, the packet gate is told to drop its
+packet and ``rd_cancel_i`` cancels the read, both in the cycle after the
+retirement. A snapshot job following a retired job always fails with
 ``ErrSnapshotInvalid``.
 
 Late errors
@@ -366,9 +368,31 @@ Bus interface use
 descriptor, initial-state and input read commands come from the next-job
 stage, the output write command at job start and the completion command from
 the completion queue. During a drain all command and beat valids toward
-``slp_axi`` are low and every ``rd_ready_i`` is high. ``slice_valid_o`` and
-``rin_valid_o`` are ``rd_valid_o`` masked by the drain, so a beat may be
-withdrawn when a drain starts.
+``slp_axi`` are low and every ``rd_ready_i`` is high. ``in_valid_o`` is
+masked by the drain, so a beat may be withdrawn when a drain starts.
+
+Packet gate
+~~~~~~~~~~~
+
+The job input stream (``RdSlice`` in the decoder, ``RdRecord`` in the
+encoder) reaches the engine through ``slp_job_gate`` as ``in_beat_o``,
+``in_valid_o`` and ``in_ready_i``. Packets arrive in job order and every job
+is either started or retired in that order, so the gate needs only a count
+of packets to discard and a flag for the running job's own packet:
+
+* ``job_start_o`` marks the next packet as the running job's own. Its beats
+  are passed with the engine's ready.
+* a retirement with an input read adds one packet to discard.
+* the first cycle of ``err_valid_i`` after the start cycle (an abort), or
+  the job's end, turns the rest of the own packet into a packet to discard.
+  No beat is passed in that cycle.
+* packets to discard come ahead of the own packet and are taken at full
+  rate with ``rd_ready_i`` high.
+
+The engine therefore sees only beats of the running job and none after its
+abort, and a packet can't be left half read for the next job. Nothing is
+decided while a job runs, so the own packet is always the last one decided
+and a count is enough. The count is bounded by ``JobRing`` + 1.
 
 Checks
 ------
@@ -391,6 +415,8 @@ side, each with ``slp_err``, ``slp_axi``, an AXI4 memory with random latency,
 backpressure, error and never-answering address ranges, and a behavioral
 engine that stands in for the port (registered begin like the real one), the
 walks, the bit window or packer, the context bank and the table engine.
+The engine model fails on any input beat offered outside the running job's
+own packet, including one after the job's abort.
 Expected completion records come from the descriptors the test wrote and the
 statistics its engine model drove. The test covers every register field and
 reset value, ring pointer limits, unmapped offsets, a W1C racing its set,
@@ -398,7 +424,8 @@ every descriptor check, tables invalid and a failed header load, snapshot
 chains (used, missing, after a retired job, after a failed job), 70 random
 jobs with faults, unit errors and overflows, host abort (running, idle and
 during a completion write), read errors of the running job, the prefetched
-job (with its drop), the descriptor and the initial states, write errors,
+job (whose input must never reach the engine, with a clean job behind it),
+the descriptor and the initial states, write errors,
 source priority in ``slp_err``, the watchdog budget and its wait exclusion,
 a full completion ring, a completion error and its retry, a soft reset in
 mid-traffic with an access through the reset, a slow slave (timeout and

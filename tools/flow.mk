@@ -8,7 +8,9 @@ ASAP7_SLOW_LIBS = $(addprefix $(ASAP7_LIB_DIR)/, \
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-  fakeram7_256x32.lib)
+  fakeram7_256x32.lib \
+  fakeregfile_32x46.lib \
+  fakeregfile_128x64.lib)
 
 # stock OpenROAD-flow-scripts with laypnr in place of openroad. The flow gets none
 # of the caller's make options, because -k and a shared job server break its stages.

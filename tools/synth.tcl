@@ -10,13 +10,17 @@ foreach pattern [list \
     asap7sc7p5t_OA_${vt}_SS_nldm_211120.lib.gz \
     asap7sc7p5t_SEQ_${vt}_SS_nldm_220123.lib \
     asap7sc7p5t_SIMPLE_${vt}_SS_nldm_211120.lib.gz \
-    fakeram7_256x32.lib] {
+    fakeram7_256x32.lib \
+    fakeregfile_32x46.lib \
+    fakeregfile_128x64.lib] {
   read_liberty $lib_dir/$pattern
 }
 read_lef [list \
     $platform_dir/lef/asap7_tech_1x_201209.lef \
     $platform_dir/lef/asap7sc7p5t_28_R_1x_220121a.lef \
-    $platform_dir/lef/fakeram7_256x32.lef]
+    $platform_dir/lef/fakeram7_256x32.lef \
+    $platform_dir/lef/fakeregfile_32x46.lef \
+    $platform_dir/lef/fakeregfile_128x64.lef]
 flow_source $platform_dir/setRC.tcl
 
 # cells that the layout platform bars
@@ -76,7 +80,7 @@ if {$checks ne ""} {
 
 # macros found against those expected
 set found {}
-foreach cell [get_cells -quiet -filter {ref_name =~ fakeram*} *] {
+foreach cell [get_cells -quiet -filter {ref_name =~ fake*} *] {
   lappend found [list [get_full_name $cell] [get_property $cell ref_name]]
 }
 set expected {}
@@ -103,6 +107,15 @@ foreach want $expected {
     incr macro_errors
   }
 }
+# no flop array may pass the macro limit of the flow
+set mem_fh [open $out_dir/memories.rpt]
+foreach line [split [read $mem_fh] "\n"] {
+  if {[regexp {^(\S+ \S+): .* = (\d+) bits} $line -> array bits] && $bits > 4096} {
+    puts $fh "error: $array holds $bits bits in flops"
+    incr macro_errors
+  }
+}
+close $mem_fh
 puts $fh "macro check: [expr {$macro_errors ? {fail} : {pass}}]"
 close $fh
 

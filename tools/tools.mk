@@ -8,7 +8,7 @@ SIM_RUN = poppy sim
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 
 # synthesis read check: no latch, loop, undriven or multiply driven net
-ELAB_CMD = gatesyn lint --rules chip --no-latches --ours rtl/common/model/fakeram7_256x32.sv
+ELAB_CMD = gatesyn lint --rules chip --no-latches $(addprefix --ours ,$(shell cat rtl/sim_models.f))
 
 # synthesis at the slow corner: top, file list, constraints, output folder
 SYNTH_CMD = gatesyn tools/synth.tcl

@@ -3,6 +3,7 @@ rtl/pkg/slp_pkg.sv
 rtl/common/slp_fifo.sv
 rtl/common/slp_rst_sync.sv
 rtl/common/slp_ram_1p.sv
+rtl/common/slp_ram_2p.sv
 rtl/job/slp_axi_fifo.sv
 rtl/job/slp_axi_track.sv
 rtl/job/slp_axi_queue.sv

@@ -20,6 +20,29 @@ dict set paths slp_arith_dec {
 }
 
 # every macro of a build, as instance pattern and cell; nothing else may be one
-dict set macros slp_cabac_dec {{u_nbr.* fakeram7_256x32}}
-dict set macros slp_cabac_enc {{u_nbr.* fakeram7_256x32}}
+# bus buffers are given as stream path, cell and column count, one macro per column;
+# ? stands for each bracket of an index, which string match would read as a set
+proc buffer_macros {buffers} {
+  set list {}
+  foreach {path cell columns} $buffers {
+    for {set column 0} {$column < $columns} {incr column} {
+      lappend list [list "*u_axi.$path.*g_column?$column?.*" $cell]
+    }
+  }
+  return $list
+}
+
+set dec_buffers [buffer_macros {
+  g_rd?1?.u_rd fakeregfile_32x46 3
+  g_rd?2?.u_rd fakeregfile_128x64 2
+}]
+set enc_buffers [buffer_macros {
+  g_rd?1?.u_rd fakeregfile_32x46 3
+  g_rd?3?.u_rd fakeregfile_128x64 2
+  u_wr_slice fakeregfile_32x46 3
+}]
+
+dict set macros slp_cabac_dec [list {u_nbr.* fakeram7_256x32} {*}$dec_buffers]
+dict set macros slp_cabac_enc [list {u_nbr.* fakeram7_256x32} {*}$enc_buffers]
+dict set macros slp_job $dec_buffers
 dict set macros slp_nbr {{* fakeram7_256x32}}

@@ -160,7 +160,7 @@ module slp_axi
   logic [RdStreams-1:0] rd_idle;
 
   for (genvar s = 0; s < RdStreams; s++) begin : g_rd
-    localparam int unsigned BufDepth = (s == RdDesc) ? 8 : (s == RdTable) ? 32 : 64;
+    localparam int unsigned BufDepth = (s == RdDesc) ? 8 : (s == RdTable) ? 32 : 128;
     localparam int unsigned InfoDepth = (s == RdDesc) ? 4 : 8;
     localparam int unsigned TrackDepth = (s == RdDesc || s == RdTable) ? 4 : 8;
 

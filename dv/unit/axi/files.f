@@ -1,6 +1,9 @@
 +incdir+rtl/include
 rtl/pkg/slp_pkg.sv
 rtl/common/slp_fifo.sv
+rtl/common/model/fakeregfile_32x46.sv
+rtl/common/model/fakeregfile_128x64.sv
+rtl/common/slp_ram_2p.sv
 rtl/job/slp_axi_fifo.sv
 rtl/job/slp_axi_track.sv
 rtl/job/slp_axi_queue.sv

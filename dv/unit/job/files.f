@@ -2,6 +2,9 @@
 rtl/pkg/slp_pkg.sv
 rtl/common/slp_fifo.sv
 rtl/common/slp_rst_sync.sv
+rtl/common/model/fakeregfile_32x46.sv
+rtl/common/model/fakeregfile_128x64.sv
+rtl/common/slp_ram_2p.sv
 rtl/job/slp_axi_fifo.sv
 rtl/job/slp_axi_queue.sv
 rtl/job/slp_axi_track.sv

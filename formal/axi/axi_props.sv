@@ -403,17 +403,18 @@ module axi_props
 
       // auxiliary invariants: write runs and queued bursts keep to their page
       for (int i = 0; i < 4; i++) begin
-        if (u_axi.u_wr_slice.queue_entry_valid[i]) begin
-          assert (u_axi.u_wr_slice.queue_entry[i].beats != '0);
-          assert (u_axi.u_wr_slice.queue_entry[i].beats <= 5'd16);
-          assert (9'(u_axi.u_wr_slice.queue_entry[i].start[7:0]) +
-                  9'(u_axi.u_wr_slice.queue_entry[i].beats) <= 9'd256);
+        if (u_axi.u_wr_slice.u_issue.queue_entry_valid[i]) begin
+          assert (u_axi.u_wr_slice.u_issue.queue_entry[i].beats != '0);
+          assert (u_axi.u_wr_slice.u_issue.queue_entry[i].beats <= 5'd16);
+          assert (9'(u_axi.u_wr_slice.u_issue.queue_entry[i].start[7:0]) +
+                  9'(u_axi.u_wr_slice.u_issue.queue_entry[i].beats) <= 9'd256);
         end
-        if (u_axi.u_wr_rec.queue_entry_valid[i]) begin
-          assert (u_axi.u_wr_rec.queue_entry[i].beats <= 5'd16);
-          assert (9'(u_axi.u_wr_rec.queue_entry[i].start[7:0]) +
-                  9'(u_axi.u_wr_rec.queue_entry[i].beats) <= 9'd256);
-          assert (u_axi.u_wr_rec.queue_entry[i].beats != '0 || u_axi.u_wr_rec.queue_entry[i].hdr);
+        if (u_axi.u_wr_rec.u_issue.queue_entry_valid[i]) begin
+          assert (u_axi.u_wr_rec.u_issue.queue_entry[i].beats <= 5'd16);
+          assert (9'(u_axi.u_wr_rec.u_issue.queue_entry[i].start[7:0]) +
+                  9'(u_axi.u_wr_rec.u_issue.queue_entry[i].beats) <= 9'd256);
+          assert (u_axi.u_wr_rec.u_issue.queue_entry[i].beats != '0 ||
+                  u_axi.u_wr_rec.u_issue.queue_entry[i].hdr);
         end
       end
       if (u_axi.u_wr_slice.open_q != '0) begin

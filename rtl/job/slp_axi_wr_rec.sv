@@ -38,18 +38,6 @@ module slp_axi_wr_rec
 
   localparam int unsigned BeatAddrW = AddrW - 4;
   localparam int unsigned CountW = $clog2(BufDepth + 1);
-  localparam int unsigned OwedW = $clog2(BufDepth + 1);
-
-  // a closed run of sub-block beats, optionally followed by the block header
-  typedef struct packed {
-    logic [BeatAddrW-1:0] start;
-    logic [4:0] beats;
-    logic hdr;
-    logic [BeatAddrW-1:0] hdr_addr;
-    logic [SlotW-1:0] slot;
-  } rec_burst_t;
-
-  localparam int unsigned EntryW = $bits(rec_burst_t);
 
   logic live_q;
   logic active_q;
@@ -65,17 +53,10 @@ module slp_axi_wr_rec
   logic end_pend_q;
 
   logic queue_full;
-  logic queue_valid;
-  rec_burst_t queue_head;
-  rec_burst_t queue_entry[QueueDepth];
-  logic [QueueDepth-1:0] queue_entry_valid;
   logic data_ready;
-  logic data_valid;
-  logic [CountW-1:0] data_count;
-  logic [OwedW-1:0] owed_q;
-  logic track_full;
-  logic track_empty;
-  logic [JobRing-1:0] track_slots;
+  logic [CountW-1:0] unused_count;
+  logic [JobRing-1:0] issue_pending;
+  logic issue_idle;
 
   // a new command first closes the open run, and takes effect alone
   logic take;
@@ -100,7 +81,8 @@ module slp_axi_wr_rec
   logic [BeatAddrW-1:0] open_start_next;
   logic close_run;
   logic push_entry;
-  rec_burst_t entry;
+  logic [4:0] entry_beats;
+  logic [BeatAddrW-1:0] entry_hdr_addr;
   logic data_push;
 
   assign block_start = !in_block_q;
@@ -158,13 +140,8 @@ module slp_axi_wr_rec
 
   assign push_entry = place_hdr || close_run || flush_now;
 
-  always_comb begin
-    entry.start = open_start_next;
-    entry.beats = place_hdr ? open_q : open_next;
-    entry.hdr = place_hdr;
-    entry.hdr_addr = block_start ? pos_q : hdr_pos_q;
-    entry.slot = slot_q;
-  end
+  assign entry_beats = place_hdr ? open_q : open_next;
+  assign entry_hdr_addr = block_start ? pos_q : hdr_pos_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -243,105 +220,46 @@ module slp_axi_wr_rec
     end
   end
 
-  // closed runs waiting for their address
-  logic part_q;
-  logic data_part;
-  logic queue_pop;
-
-  slp_axi_queue #(
-      .Width(EntryW),
-      .Depth(QueueDepth)
-  ) u_queue (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (drain_i),
-      .push_i       (push_entry && !drain_i),
-      .push_data_i  (entry),
-      .pop_i        (queue_pop),
-      .head_o       (queue_head),
-      .valid_o      (queue_valid),
-      .full_o       (queue_full),
-      .entry_o      (queue_entry),
-      .entry_valid_o(queue_entry_valid)
-  );
-
-  // an entry with a header gives two bursts, the run first
-  assign data_part = (queue_head.beats != '0) && !part_q;
-  assign aw_req_o  = live_q && !drain_i && queue_valid && !track_full;
-  assign aw_addr_o = {data_part ? queue_head.start : queue_head.hdr_addr, 4'h0};
-  assign aw_len_o  = data_part ? AxiLenW'(queue_head.beats - 5'd1) : '0;
-  assign queue_pop = aw_grant_i && !(data_part && queue_head.hdr);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      part_q <= 1'b0;
-    end else if (drain_i) begin
-      part_q <= 1'b0;
-    end else if (aw_grant_i) begin
-      part_q <= data_part && queue_head.hdr;
-    end
-  end
-
-  // beats of issued bursts still owed to W
-  logic [4:0] grant_beats;
-  assign grant_beats = data_part ? queue_head.beats : 5'd1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_q <= '0;
-    end else begin
-      owed_q <= owed_q + (aw_grant_i ? OwedW'(grant_beats) : '0) - OwedW'(w_pop_i);
-    end
-  end
-
-  // data in arrival order; unissued data is cleared only once the owed W beats are gone
-  logic [AxiDataW-1:0] data_head;
-
-  slp_axi_fifo #(
-      .Width(AxiDataW),
-      .Depth(BufDepth)
-  ) u_data (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (drain_i && (owed_q == '0)),
-      .push_valid_i(data_push),
-      .push_ready_o(data_ready),
-      .push_data_i (beat_i.data),
-      .pop_valid_o (data_valid),
-      .pop_ready_i (w_pop_i),
-      .pop_data_o  (data_head),
-      .count_o     (data_count)
-  );
-
-  assign w_data_o = data_head;
-
-  slp_axi_track #(
-      .Depth(TrackDepth)
-  ) u_track (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .push_i        (aw_grant_i),
-      .push_slot_i   (queue_head.slot),
-      .pop_i         (b_valid_i),
-      .now_i         (now_i),
-      .timeout_i     (timeout_i),
-      .full_o        (track_full),
-      .empty_o       (track_empty),
-      .head_slot_o   (b_slot_o),
-      .slot_mask_o   (track_slots),
-      .expired_o     (tmo_req_o),
-      .expired_slot_o(tmo_slot_o),
-      .expired_ack_i (tmo_ack_i)
+  slp_axi_wr_issue #(
+      .DataW     (AxiDataW),
+      .BufDepth  (BufDepth),
+      .QueueDepth(QueueDepth),
+      .TrackDepth(TrackDepth)
+  ) u_issue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .drain_i         (drain_i),
+      .burst_push_i    (push_entry),
+      .burst_start_i   (open_start_next),
+      .burst_beats_i   (entry_beats),
+      .burst_hdr_i     (place_hdr),
+      .burst_hdr_addr_i(entry_hdr_addr),
+      .burst_slot_i    (slot_q),
+      .burst_full_o    (queue_full),
+      .data_push_i     (data_push),
+      .data_i          (beat_i.data),
+      .data_ready_o    (data_ready),
+      .data_count_o    (unused_count),
+      .aw_req_o        (aw_req_o),
+      .aw_addr_o       (aw_addr_o),
+      .aw_len_o        (aw_len_o),
+      .aw_grant_i      (aw_grant_i),
+      .w_data_o        (w_data_o),
+      .w_pop_i         (w_pop_i),
+      .b_valid_i       (b_valid_i),
+      .b_slot_o        (b_slot_o),
+      .now_i           (now_i),
+      .timeout_i       (timeout_i),
+      .tmo_req_o       (tmo_req_o),
+      .tmo_slot_o      (tmo_slot_o),
+      .tmo_ack_i       (tmo_ack_i),
+      .pending_o       (issue_pending),
+      .idle_o          (issue_idle)
   );
 
   // slots with buffered data or a burst without its B
   always_comb begin
-    pending_o = track_slots;
-    for (int unsigned i = 0; i < QueueDepth; i++) begin
-      if (queue_entry_valid[i] && (queue_entry[i].slot < SlotW'(JobRing))) begin
-        pending_o[queue_entry[i].slot[$clog2(JobRing)-1:0]] = 1'b1;
-      end
-    end
+    pending_o = issue_pending;
     if ((open_q != '0) && (slot_q < SlotW'(JobRing))) begin
       pending_o[slot_q[$clog2(JobRing)-1:0]] = 1'b1;
     end
@@ -349,14 +267,8 @@ module slp_axi_wr_rec
 
   assign bytes_o = bytes_q;
   assign overflow_o = overflow_q;
-  assign idle_o = (open_q == '0) && !queue_valid && !data_valid && track_empty && (owed_q == '0);
+  assign idle_o = (open_q == '0) && issue_idle;
 
-  `SLP_ASSERT(rec_grant_requested, aw_grant_i |-> aw_req_o)
-  `SLP_ASSERT(rec_data_buffered, aw_grant_i |-> 32'(data_count) >= 32'(owed_q) + 32'(grant_beats))
-  `SLP_ASSERT(rec_pop_owed, w_pop_i |-> (owed_q != '0) && data_valid)
-  `SLP_ASSERT(rec_b_outstanding, b_valid_i |-> !track_empty)
-  `SLP_ASSERT(rec_push_room, push_entry && !drain_i |-> !queue_full)
   `SLP_ASSERT(rec_run_length, open_q <= 5'd16)
-  `SLP_ASSERT(rec_no_page_cross, aw_req_o |-> 32'(aw_addr_o[11:4]) + 32'(aw_len_o) <= 255)
 
 endmodule

@@ -36,15 +36,6 @@ module slp_axi_wr_slice
 
   localparam int unsigned BeatAddrW = AddrW - 4;
   localparam int unsigned CountW = $clog2(BufDepth + 1);
-  localparam int unsigned OwedW = $clog2(BufDepth + 1);
-
-  typedef struct packed {
-    logic [BeatAddrW-1:0] start;
-    logic [4:0] beats;
-    logic [SlotW-1:0] slot;
-  } slice_burst_t;
-
-  localparam int unsigned EntryW = $bits(slice_burst_t);
 
   logic live_q;
   logic active_q;
@@ -58,17 +49,10 @@ module slp_axi_wr_slice
   logic tail_q;
 
   logic queue_full;
-  logic queue_valid;
-  slice_burst_t queue_head;
-  slice_burst_t queue_entry[QueueDepth];
-  logic [QueueDepth-1:0] queue_entry_valid;
   logic [CountW-1:0] data_count;
-  logic data_valid;
   logic data_ready;
-  logic [OwedW-1:0] owed_q;
-  logic track_full;
-  logic track_empty;
-  logic [JobRing-1:0] track_slots;
+  logic [JobRing-1:0] issue_pending;
+  logic issue_idle;
 
   logic take;
   logic cmd_take;
@@ -143,7 +127,6 @@ module slp_axi_wr_slice
   logic close_run;
   logic close_idle;
   logic push_entry;
-  slice_burst_t entry;
 
   always_comb begin
     open_next = open_q;
@@ -156,13 +139,9 @@ module slp_axi_wr_slice
     end
   end
 
-  assign close_run   = emit && (final_emit || (open_next == 5'd16) || (beat_addr_q[7:0] == 8'hFF));
-  assign close_idle  = take && beat_i.last && !emit && (open_q != '0);
-  assign push_entry  = close_run || close_idle;
-
-  assign entry.start = open_start_next;
-  assign entry.beats = open_next;
-  assign entry.slot  = slot_q;
+  assign close_run  = emit && (final_emit || (open_next == 5'd16) || (beat_addr_q[7:0] == 8'hFF));
+  assign close_idle = take && beat_i.last && !emit && (open_q != '0);
+  assign push_entry = close_run || close_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,99 +199,58 @@ module slp_axi_wr_slice
     end
   end
 
-  // closed bursts waiting for their address
-  slp_axi_queue #(
-      .Width(EntryW),
-      .Depth(QueueDepth)
-  ) u_queue (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (drain_i),
-      .push_i       (push_entry && !drain_i),
-      .push_data_i  (entry),
-      .pop_i        (aw_grant_i),
-      .head_o       (queue_head),
-      .valid_o      (queue_valid),
-      .full_o       (queue_full),
-      .entry_o      (queue_entry),
-      .entry_valid_o(queue_entry_valid)
-  );
-
-  assign aw_req_o  = live_q && !drain_i && queue_valid && !track_full;
-  assign aw_addr_o = {queue_head.start, 4'h0};
-  assign aw_len_o  = AxiLenW'(queue_head.beats - 5'd1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owed_q <= '0;
-    end else begin
-      owed_q <= owed_q + (aw_grant_i ? OwedW'(queue_head.beats) : '0) - OwedW'(w_pop_i);
-    end
-  end
-
   logic [AxiDataW+AxiStrbW-1:0] data_head;
 
-  slp_axi_fifo #(
-      .Width(AxiDataW + AxiStrbW),
-      .Depth(BufDepth)
-  ) u_data (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (drain_i && (owed_q == '0)),
-      .push_valid_i(emit),
-      .push_ready_o(data_ready),
-      .push_data_i ({emit_strb, emit_data}),
-      .pop_valid_o (data_valid),
-      .pop_ready_i (w_pop_i),
-      .pop_data_o  (data_head),
-      .count_o     (data_count)
+  slp_axi_wr_issue #(
+      .DataW     (AxiDataW + AxiStrbW),
+      .BufDepth  (BufDepth),
+      .QueueDepth(QueueDepth),
+      .TrackDepth(TrackDepth)
+  ) u_issue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .drain_i         (drain_i),
+      .burst_push_i    (push_entry),
+      .burst_start_i   (open_start_next),
+      .burst_beats_i   (open_next),
+      .burst_hdr_i     (1'b0),
+      .burst_hdr_addr_i('0),
+      .burst_slot_i    (slot_q),
+      .burst_full_o    (queue_full),
+      .data_push_i     (emit),
+      .data_i          ({emit_strb, emit_data}),
+      .data_ready_o    (data_ready),
+      .data_count_o    (data_count),
+      .aw_req_o        (aw_req_o),
+      .aw_addr_o       (aw_addr_o),
+      .aw_len_o        (aw_len_o),
+      .aw_grant_i      (aw_grant_i),
+      .w_data_o        (data_head),
+      .w_pop_i         (w_pop_i),
+      .b_valid_i       (b_valid_i),
+      .b_slot_o        (b_slot_o),
+      .now_i           (now_i),
+      .timeout_i       (timeout_i),
+      .tmo_req_o       (tmo_req_o),
+      .tmo_slot_o      (tmo_slot_o),
+      .tmo_ack_i       (tmo_ack_i),
+      .pending_o       (issue_pending),
+      .idle_o          (issue_idle)
   );
 
   assign w_data_o = data_head[AxiDataW-1:0];
   assign w_strb_o = data_head[AxiDataW+:AxiStrbW];
 
-  slp_axi_track #(
-      .Depth(TrackDepth)
-  ) u_track (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .push_i        (aw_grant_i),
-      .push_slot_i   (queue_head.slot),
-      .pop_i         (b_valid_i),
-      .now_i         (now_i),
-      .timeout_i     (timeout_i),
-      .full_o        (track_full),
-      .empty_o       (track_empty),
-      .head_slot_o   (b_slot_o),
-      .slot_mask_o   (track_slots),
-      .expired_o     (tmo_req_o),
-      .expired_slot_o(tmo_slot_o),
-      .expired_ack_i (tmo_ack_i)
-  );
-
   always_comb begin
-    pending_o = track_slots;
-    for (int unsigned i = 0; i < QueueDepth; i++) begin
-      if (queue_entry_valid[i] && (queue_entry[i].slot < SlotW'(JobRing))) begin
-        pending_o[queue_entry[i].slot[$clog2(JobRing)-1:0]] = 1'b1;
-      end
-    end
+    pending_o = issue_pending;
     if (((open_q != '0) || (strb_q != '0)) && (slot_q < SlotW'(JobRing))) begin
       pending_o[slot_q[$clog2(JobRing)-1:0]] = 1'b1;
     end
   end
 
-  assign idle_o = (open_q == '0) && (strb_q == '0) && !queue_valid && !data_valid &&
-      track_empty && (owed_q == '0);
+  assign idle_o = (open_q == '0) && (strb_q == '0) && issue_idle;
 
   `SLP_ASSERT(slice_count_range, valid_i |-> beat_i.count <= 5'd16)
-  `SLP_ASSERT(slice_grant_requested, aw_grant_i |-> aw_req_o)
-  `SLP_ASSERT(slice_data_buffered,
-              aw_grant_i |-> 32'(data_count) >= 32'(owed_q) + 32'(queue_head.beats))
-  `SLP_ASSERT(slice_pop_owed, w_pop_i |-> (owed_q != '0) && data_valid)
-  `SLP_ASSERT(slice_b_outstanding, b_valid_i |-> !track_empty)
-  `SLP_ASSERT(slice_push_room, push_entry && !drain_i |-> !queue_full)
   `SLP_ASSERT(slice_emit_room, emit |-> data_ready)
-  `SLP_ASSERT(slice_no_page_cross, aw_req_o |-> 32'(aw_addr_o[11:4]) + 32'(aw_len_o) <= 255)
 
 endmodule

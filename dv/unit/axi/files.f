@@ -8,6 +8,7 @@ rtl/job/slp_axi_fifo.sv
 rtl/job/slp_axi_track.sv
 rtl/job/slp_axi_queue.sv
 rtl/job/slp_axi_rd.sv
+rtl/job/slp_axi_wr_issue.sv
 rtl/job/slp_axi_wr_rec.sv
 rtl/job/slp_axi_wr_slice.sv
 rtl/job/slp_axi_wr_cmpl.sv

@@ -3,7 +3,7 @@ module slp_axi_wr_slice
 #(
     parameter int unsigned BufDepth   = 32,
     parameter int unsigned QueueDepth = 4,
-    parameter int unsigned TrackDepth = 4
+    parameter int unsigned TrackDepth = 8
 ) (
     input logic clk_i,
     input logic rst_ni,

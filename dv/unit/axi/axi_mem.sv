@@ -56,6 +56,8 @@ module axi_mem
   longint unsigned cycle = 0;
   int unsigned rd_out;
   int unsigned wr_out;
+  int unsigned rd_out_max;
+  int unsigned wr_out_max;
   int unsigned id_out[16];
   int unsigned id_out_max[16];
   int unsigned rd_bursts;
@@ -222,6 +224,9 @@ module axi_mem
         if (id_out[arid_i] > id_out_max[arid_i]) begin
           id_out_max[arid_i] = id_out[arid_i];
         end
+        if (rd_out > rd_out_max) begin
+          rd_out_max = rd_out;
+        end
         if (rd_out > ReadBurstsMax) begin
           $error("axi_mem: %0d read bursts in flight", rd_out);
         end
@@ -301,6 +306,9 @@ module axi_mem
         id_out[awid_i]++;
         if (id_out[awid_i] > id_out_max[awid_i]) begin
           id_out_max[awid_i] = id_out[awid_i];
+        end
+        if (wr_out > wr_out_max) begin
+          wr_out_max = wr_out;
         end
         if (wr_out > WriteBurstsMax) begin
           $error("axi_mem: %0d write bursts in flight", wr_out);

@@ -8,6 +8,10 @@ module tb_axi;
 
   always #5 clk_i = ~clk_i;
 
+  // nine slice bursts, so that one waits while eight are in flight
+  localparam int unsigned InflightBytes = 9 * 256;
+  localparam int InflightRdStreams[2] = '{RdSlice, RdRecord};
+
   // bus
   logic [AxiIdW-1:0] axi_awid;
   logic [AddrW-1:0] axi_awaddr;
@@ -1220,6 +1224,96 @@ module tb_axi;
     settle("bandwidth");
   endtask
 
+  // eight bursts in flight: reads with the consumer stalled, so that the buffer credit alone
+  // must cover them, and writes behind slow B responses
+  task automatic inflight_phase();
+    addr_t a;
+    logic [SlotW-1:0] slot;
+    int unsigned n;
+    mem_profile(100, 100, 0, 100, 100);
+    foreach (InflightRdStreams[i]) begin
+      int s;
+      s = InflightRdStreams[i];
+      rd_ready_pct = 0;
+      wait_cycles(3);
+      u_mem.rd_out_max = 0;
+      send_rd(s, RdRegionBase + RegionSize * s, 4096, 5'd3);
+      wait_cycles(150);
+      $display("in flight: stream %0d, %0d read bursts", s, u_mem.rd_out_max);
+      if (u_mem.rd_out_max != ReadBurstsMax) begin
+        fail($sformatf(
+             "stream %0d: %0d read bursts in flight, %0d expected",
+             s,
+             u_mem.rd_out_max,
+             ReadBurstsMax
+             ));
+      end
+      rd_ready_pct = 100;
+      n = 0;
+      while (rd_exp[s].size() != 0 && n < 5000) begin
+        tick();
+        n++;
+      end
+    end
+    settle("in flight reads");
+
+    mem_profile(400, 400, 0, 400, 100);
+    wait_cycles(3);
+    u_mem.wr_out_max = 0;
+    a = next_addr(1'b1, WrSlice, WrRegionBase + RegionSize * WrSlice, InflightBytes, 16);
+    send_wr_cmd(WrSlice, a, InflightBytes + 100, next_wr_slot(WrSlice));
+    for (int unsigned i = 0; i < InflightBytes / 16; i++) begin
+      slp_byte_beat_t beat;
+      for (int k = 0; k < 4; k++) begin
+        beat.data[32*k+:32] = rnd();
+      end
+      beat.count = 5'd16;
+      beat.last  = (i == InflightBytes / 16 - 1);
+      byte_beat  = beat;
+      byte_valid = 1'b1;
+      do tick(); while (!byte_hs);
+      byte_valid = 1'b0;
+    end
+    settle("in flight slice writes");
+    $display("in flight: slice stream, %0d write bursts", u_mem.wr_out_max);
+    if (u_mem.wr_out_max != WriteBurstsMax) begin
+      fail(
+          $sformatf(
+          "slice stream: %0d write bursts in flight, %0d expected", u_mem.wr_out_max, WriteBurstsMax
+          ));
+    end
+
+    u_mem.wr_out_max = 0;
+    a = next_addr(1'b1, WrRecord, WrRegionBase + RegionSize * WrRecord, 16 + 32 * 64, 16);
+    slot = next_wr_slot(WrRecord);
+    send_wr_cmd(WrRecord, a, 16 + 32 * 64, slot);
+    for (int unsigned i = 0; i <= 2 * 64; i++) begin
+      slp_rec_beat_t beat;
+      for (int k = 0; k < 4; k++) begin
+        beat.data[32*k+:32] = rnd();
+      end
+      beat.hdr  = (i == 2 * 64);
+      rec_beat  = beat;
+      rec_valid = 1'b1;
+      do tick(); while (!rec_hs);
+      rec_valid = 1'b0;
+    end
+    rec_end = 1'b1;
+    tick();
+    rec_end = 1'b0;
+    wait_written(slot);
+    settle("in flight record writes");
+    $display("in flight: record stream, %0d write bursts", u_mem.wr_out_max);
+    if (u_mem.wr_out_max != WriteBurstsMax) begin
+      fail($sformatf(
+           "record stream: %0d write bursts in flight, %0d expected",
+           u_mem.wr_out_max,
+           WriteBurstsMax
+           ));
+    end
+    rd_ready_pct = 70;
+  endtask
+
   task automatic drain_phase();
     int unsigned n;
     start_drivers();
@@ -1481,6 +1575,7 @@ module tb_axi;
     wait_cycles(3);
 
     bandwidth_phase();
+    inflight_phase();
 
     mem_profile(2, 40, 10, 100, 70);
     rd_ready_pct = 70;

@@ -30,7 +30,9 @@ module axi_props
     input slp_byte_beat_t byte_beat_i,
     input logic byte_valid_i,
     input slp_cmpl_t cmpl_i,
-    input logic cmpl_valid_i
+    input logic cmpl_valid_i,
+    input slp_snap_beat_t snap_beat_i,
+    input logic snap_valid_i
 );
 
   localparam int unsigned BurstsMax = 8;
@@ -71,6 +73,9 @@ module axi_props
   logic rec_ready;
   logic byte_ready;
   logic cmpl_ready;
+  logic snap_ready;
+  logic snap_room;
+  logic snap_pending;
   logic cmpl_done;
   logic cmpl_err;
   logic [31:0] rec_bytes;
@@ -140,6 +145,11 @@ module axi_props
       .cmpl_i          (cmpl_i),
       .cmpl_valid_i    (cmpl_valid_i),
       .cmpl_ready_o    (cmpl_ready),
+      .snap_beat_i     (snap_beat_i),
+      .snap_valid_i    (snap_valid_i),
+      .snap_ready_o    (snap_ready),
+      .snap_room_o     (snap_room),
+      .snap_pending_o  (snap_pending),
       .cmpl_done_o     (cmpl_done),
       .cmpl_err_o      (cmpl_err),
       .rec_bytes_o     (rec_bytes),
@@ -237,6 +247,10 @@ module axi_props
       end
       if (b_wait_q) begin
         assume (axi_bvalid_i && axi_bid_i == b_id_q && axi_bresp_i == b_resp_q);
+      end
+      // saved sets are 512-byte aligned
+      if (wr_cmd_valid_i[WrSnap]) begin
+        assume (wr_cmd_i[WrSnap].addr[SavedAlignBits-1:0] == '0);
       end
     end
   end
@@ -383,17 +397,18 @@ module axi_props
         if (!(i inside {0, 1, 2, 3})) begin
           assert (rd_out_q[i] == '0);
         end
-        if (!(i inside {8, 9, 10})) begin
+        if (!(i inside {8, 9, 10, 11})) begin
           assert (wr_out_q[i] == '0);
         end
       end
       assert (6'(rd_total_q) ==
               6'(rd_out_q[0]) + 6'(rd_out_q[1]) + 6'(rd_out_q[2]) + 6'(rd_out_q[3]));
-      assert (6'(wr_total_q) == 6'(wr_out_q[8]) + 6'(wr_out_q[9]) + 6'(wr_out_q[10]));
+      assert (6'(wr_total_q) ==
+              6'(wr_out_q[8]) + 6'(wr_out_q[9]) + 6'(wr_out_q[10]) + 6'(wr_out_q[11]));
       assert (!u_axi.arvalid_q || u_axi.ar_id_q < 4'd4);
-      assert (!u_axi.awvalid_q || u_axi.aw_id_q inside {4'd8, 4'd9, 4'd10});
+      assert (!u_axi.awvalid_q || u_axi.aw_id_q inside {4'd8, 4'd9, 4'd10, 4'd11});
       assert (!u_axi.r_valid_q || u_axi.r_id_q < 4'd4);
-      assert (!u_axi.b_valid_q || u_axi.b_id_q inside {4'd8, 4'd9, 4'd10});
+      assert (!u_axi.b_valid_q || u_axi.b_id_q inside {4'd8, 4'd9, 4'd10, 4'd11});
       assert (u_axi.rd_out_q == 4'(rd_total_q) + 4'(u_axi.arvalid_q) +
               4'(u_axi.r_valid_q && u_axi.r_last_q));
       assert (u_axi.wr_out_q == 4'(wr_total_q) + 4'(u_axi.awvalid_q) + 4'(u_axi.b_valid_q));
@@ -416,6 +431,16 @@ module axi_props
           assert (u_axi.u_wr_rec.u_issue.queue_entry[i].beats != '0 ||
                   u_axi.u_wr_rec.u_issue.queue_entry[i].hdr);
         end
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (u_axi.u_wr_snap.u_issue.queue_entry_valid[i]) begin
+          assert (u_axi.u_wr_snap.u_issue.queue_entry[i].beats == 5'd16);
+          assert (u_axi.u_wr_snap.u_issue.queue_entry[i].start[3:0] == '0);
+          assert (!u_axi.u_wr_snap.u_issue.queue_entry[i].hdr);
+        end
+      end
+      if (u_axi.u_wr_snap.held_q) begin
+        assert (u_axi.u_wr_snap.base_q[4:0] == '0);
       end
       if (u_axi.u_wr_slice.open_q != '0) begin
         assert (u_axi.u_wr_slice.open_q < 5'd16);

@@ -62,6 +62,11 @@ module slp_axi
     input slp_cmpl_t cmpl_i,
     input logic cmpl_valid_i,
     output logic cmpl_ready_o,
+    input slp_snap_beat_t snap_beat_i,
+    input logic snap_valid_i,
+    output logic snap_ready_o,
+    output logic snap_room_o,
+    output logic snap_pending_o,
     output logic cmpl_done_o,
     output logic cmpl_err_o,
     output logic [31:0] rec_bytes_o,
@@ -73,7 +78,7 @@ module slp_axi
   `include "slp_assert.svh"
 
   localparam logic [RdStreams-1:0][AxiIdW-1:0] RdId = {IdRecordRd, IdSliceRd, IdTable, IdDesc};
-  localparam logic [WrStreams-1:0][AxiIdW-1:0] WrId = {IdCmplWr, IdSliceWr, IdRecordWr};
+  localparam logic [WrStreams-1:0][AxiIdW-1:0] WrId = {IdSnapWr, IdCmplWr, IdSliceWr, IdRecordWr};
   localparam int unsigned TmoSources = RdStreams + WrStreams;
   localparam int unsigned OutW = $clog2(ReadBurstsMax + 1);
 
@@ -359,6 +364,35 @@ module slp_axi
       .tmo_ack_i   (tmo_ack[RdStreams+WrCmpl]),
       .pending_o   (wr_pending[WrCmpl]),
       .idle_o      (wr_idle[WrCmpl])
+  );
+
+  slp_axi_wr_snap u_wr_snap (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .drain_i       (drain_q),
+      .cmd_valid_i   (wr_cmd_valid_i[WrSnap]),
+      .cmd_ready_o   (wr_cmd_ready_o[WrSnap]),
+      .cmd_i         (wr_cmd_i[WrSnap]),
+      .beat_i        (snap_beat_i),
+      .valid_i       (snap_valid_i),
+      .ready_o       (snap_ready_o),
+      .room_o        (snap_room_o),
+      .snap_pending_o(snap_pending_o),
+      .aw_req_o      (aw_req[WrSnap]),
+      .aw_addr_o     (aw_addr[WrSnap]),
+      .aw_len_o      (aw_len[WrSnap]),
+      .aw_grant_i    (aw_grant[WrSnap]),
+      .w_data_o      (w_data[WrSnap]),
+      .w_pop_i       (w_pop[WrSnap]),
+      .b_valid_i     (b_hit[WrSnap]),
+      .b_slot_o      (b_slot[WrSnap]),
+      .now_i         (now_q),
+      .timeout_i     (limit_q),
+      .tmo_req_o     (tmo_req[RdStreams+WrSnap]),
+      .tmo_slot_o    (tmo_slot[RdStreams+WrSnap]),
+      .tmo_ack_i     (tmo_ack[RdStreams+WrSnap]),
+      .pending_o     (wr_pending[WrSnap]),
+      .idle_o        (wr_idle[WrSnap])
   );
 
   // AW: round robin over the write streams; W follows in AW order
@@ -658,7 +692,8 @@ module slp_axi
       wr_pending_q <= '0;
       idle_q <= 1'b0;
     end else begin
-      wr_pending_q <= wr_pending[WrRecord] | wr_pending[WrSlice] | wr_pending[WrCmpl];
+      wr_pending_q <= wr_pending[WrRecord] | wr_pending[WrSlice] | wr_pending[WrCmpl] |
+          wr_pending[WrSnap];
       // idle is withheld until a rising drain has reached the streams
       idle_q <= live_q && !(drain_i && !drain_q) && (&rd_idle) && (&wr_idle) && !arvalid_q && !awvalid_q && !wvalid_q &&
           !order_valid && (rd_out_q == '0) && (wr_out_q == '0) && !r_valid_q && !b_valid_q;

@@ -222,6 +222,7 @@ module slp_axi_rd
 
   // in-flight bursts
   logic track_empty;
+  logic unused_unexpired;
   logic [JobRing-1:0] unused_slots;
 
   slp_axi_track #(
@@ -238,6 +239,7 @@ module slp_axi_rd
       .empty_o       (track_empty),
       .head_slot_o   (err_slot_o),
       .slot_mask_o   (unused_slots),
+      .unexpired_o   (unused_unexpired),
       .expired_o     (tmo_req_o),
       .expired_slot_o(tmo_slot_o),
       .expired_ack_i (tmo_ack_i)

@@ -16,6 +16,7 @@ module slp_axi_track
     output logic empty_o,
     output logic [SlotW-1:0] head_slot_o,
     output logic [JobRing-1:0] slot_mask_o,
+    output logic unexpired_o,
     output logic expired_o,
     output logic [SlotW-1:0] expired_slot_o,
     input logic expired_ack_i
@@ -98,6 +99,7 @@ module slp_axi_track
   end
 
   assign expired_o = hit_q && (hit_ptr_q == chk_ptr_q) && chk_pending;
+  assign unexpired_o = chk_pending;
   assign expired_slot_o = slot_q[chk_idx];
 
   // slots with an entry

@@ -40,6 +40,7 @@ module slp_axi_wr_cmpl
   logic beat_q;
   logic track_full;
   logic track_empty;
+  logic unused_unexpired;
   logic [JobRing-1:0] track_slots;
   logic cmd_take;
   logic cmpl_take;
@@ -108,6 +109,7 @@ module slp_axi_wr_cmpl
       .empty_o       (track_empty),
       .head_slot_o   (b_slot_o),
       .slot_mask_o   (track_slots),
+      .unexpired_o   (unused_unexpired),
       .expired_o     (tmo_req_o),
       .expired_slot_o(tmo_slot_o),
       .expired_ack_i (tmo_ack_i)

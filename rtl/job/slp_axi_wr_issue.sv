@@ -36,6 +36,7 @@ module slp_axi_wr_issue
     output logic [SlotW-1:0] tmo_slot_o,
     input logic tmo_ack_i,
     output logic [JobRing-1:0] pending_o,
+    output logic busy_o,
     output logic idle_o
 );
 
@@ -74,6 +75,7 @@ module slp_axi_wr_issue
   logic track_full;
   logic track_empty;
   logic [JobRing-1:0] track_slots;
+  logic track_unexpired;
 
   assign entry.start = burst_start_i;
   assign entry.beats = burst_beats_i;
@@ -162,6 +164,7 @@ module slp_axi_wr_issue
       .empty_o       (track_empty),
       .head_slot_o   (b_slot_o),
       .slot_mask_o   (track_slots),
+      .unexpired_o   (track_unexpired),
       .expired_o     (tmo_req_o),
       .expired_slot_o(tmo_slot_o),
       .expired_ack_i (tmo_ack_i)
@@ -177,6 +180,8 @@ module slp_axi_wr_issue
     end
   end
 
+  // a burst reported by the bus timeout no longer keeps the stream busy
+  assign busy_o = queue_valid || (data_count_o != '0) || (owed_q != '0) || track_unexpired;
   assign idle_o = !queue_valid && !data_valid && track_empty && (owed_q == '0);
 
   `SLP_ASSERT(issue_grant_requested, aw_grant_i |-> aw_req_o)

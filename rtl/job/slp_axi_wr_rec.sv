@@ -57,6 +57,7 @@ module slp_axi_wr_rec
   logic [CountW-1:0] unused_count;
   logic [JobRing-1:0] issue_pending;
   logic issue_idle;
+  logic unused_busy;
 
   // a new command first closes the open run, and takes effect alone
   logic take;
@@ -254,6 +255,7 @@ module slp_axi_wr_rec
       .tmo_slot_o      (tmo_slot_o),
       .tmo_ack_i       (tmo_ack_i),
       .pending_o       (issue_pending),
+      .busy_o          (unused_busy),
       .idle_o          (issue_idle)
   );
 

@@ -53,6 +53,7 @@ module slp_axi_wr_slice
   logic data_ready;
   logic [JobRing-1:0] issue_pending;
   logic issue_idle;
+  logic unused_busy;
 
   logic take;
   logic cmd_take;
@@ -235,6 +236,7 @@ module slp_axi_wr_slice
       .tmo_slot_o      (tmo_slot_o),
       .tmo_ack_i       (tmo_ack_i),
       .pending_o       (issue_pending),
+      .busy_o          (unused_busy),
       .idle_o          (issue_idle)
   );
 

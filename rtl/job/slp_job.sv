@@ -502,6 +502,11 @@ module slp_job
       (rec_valid_i && !rec_ready_o));
 
   // The bus side keeps the pin reset, so a soft reset never abandons a transaction.
+  // the saved-set stream is not yet wired to the context store
+  logic unused_snap_ready;
+  logic unused_snap_room;
+  logic unused_snap_pending;
+
   slp_axi u_axi (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -564,6 +569,11 @@ module slp_job
       .cmpl_i          (cmpl),
       .cmpl_valid_i    (cmpl_valid),
       .cmpl_ready_o    (cmpl_ready),
+      .snap_beat_i     ('0),
+      .snap_valid_i    (1'b0),
+      .snap_ready_o    (unused_snap_ready),
+      .snap_room_o     (unused_snap_room),
+      .snap_pending_o  (unused_snap_pending),
       .cmpl_done_o     (cmpl_done),
       .cmpl_err_o      (cmpl_err),
       .rec_bytes_o     (rec_bytes),

@@ -553,10 +553,11 @@ package slp_pkg;
   localparam int unsigned RdTable = 1;
   localparam int unsigned RdSlice = 2;
   localparam int unsigned RdRecord = 3;
-  localparam int unsigned WrStreams = 3;
+  localparam int unsigned WrStreams = 4;
   localparam int unsigned WrRecord = 0;
   localparam int unsigned WrSlice = 1;
   localparam int unsigned WrCmpl = 2;
+  localparam int unsigned WrSnap = 3;
 
   typedef struct packed {
     logic [AddrW-1:0] addr;

@@ -54,7 +54,8 @@ package axi_tb_pkg;
     case (w)
       WrRecord: return IdRecordWr;
       WrSlice: return IdSliceWr;
-      default: return IdCmplWr;
+      WrCmpl: return IdCmplWr;
+      default: return IdSnapWr;
     endcase
   endfunction
 

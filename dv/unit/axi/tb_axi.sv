@@ -12,6 +12,10 @@ module tb_axi;
   localparam int unsigned InflightBytes = 9 * 256;
   localparam int InflightRdStreams[2] = '{RdSlice, RdRecord};
 
+  // with a bus that is always ready, the last beat of a set taken in cycle n gives its AW in
+  // n + 2 and its last W beat in n + 18, so the set buffer is free by n + 20
+  localparam int unsigned SnapRoomCycles = 20;
+
   // bus
   logic [AxiIdW-1:0] axi_awid;
   logic [AddrW-1:0] axi_awaddr;
@@ -76,6 +80,11 @@ module tb_axi;
   logic cmpl_ready;
   logic cmpl_done;
   logic cmpl_err;
+  slp_snap_beat_t snap_beat = '0;
+  logic snap_valid = 1'b0;
+  logic snap_ready;
+  logic snap_room;
+  logic snap_pending;
   logic [31:0] rec_bytes;
   logic rec_overflow;
   logic [JobRing-1:0] wr_pending;
@@ -143,6 +152,11 @@ module tb_axi;
       .cmpl_i          (cmpl),
       .cmpl_valid_i    (cmpl_valid),
       .cmpl_ready_o    (cmpl_ready),
+      .snap_beat_i     (snap_beat),
+      .snap_valid_i    (snap_valid),
+      .snap_ready_o    (snap_ready),
+      .snap_room_o     (snap_room),
+      .snap_pending_o  (snap_pending),
       .cmpl_done_o     (cmpl_done),
       .cmpl_err_o      (cmpl_err),
       .rec_bytes_o     (rec_bytes),
@@ -298,6 +312,19 @@ module tb_axi;
 
   cmpl_exp_t cmpl_cmd_m;
   cmpl_exp_t cmpl_exp[$];
+
+  typedef struct {
+    bit active;
+    int job;
+    addr_t addr;
+    int unsigned beat;
+    logic [SlotW-1:0] slot;
+  } snap_model_t;
+
+  snap_model_t snap_m;
+  aw_event_t snap_aws[$];
+  int unsigned snap_errs = 0;
+  longint unsigned snap_last_cycle = 0;
   int unsigned cmpl_dones = 0;
 
   typedef struct {
@@ -356,6 +383,7 @@ module tb_axi;
     abandon_jobs();
     rec_m.active = 1'b0;
     slice_m.active = 1'b0;
+    snap_m.active = 1'b0;
     cmpl_cmd_m.job = -1;
     cmpl_exp.delete();
     rec_check_at = 0;
@@ -524,6 +552,7 @@ module tb_axi;
   logic rec_hs;
   logic byte_hs;
   logic cmpl_hs;
+  logic snap_hs;
 
   always @(negedge clk_i) begin
     longint unsigned now;
@@ -533,6 +562,7 @@ module tb_axi;
     rec_hs = rec_valid && rec_ready;
     byte_hs = byte_valid && byte_ready;
     cmpl_hs = cmpl_valid && cmpl_ready;
+    snap_hs = snap_valid && snap_ready;
 
     if (!rst_ni || since_reset < 1) begin
       // nothing is taken or driven in reset, nor in the first cycle after it
@@ -540,7 +570,7 @@ module tb_axi;
         fail("bus valid or ready in reset");
       end
       if ((|rd_cmd_ready) || (|wr_cmd_ready) || rec_ready || byte_ready || cmpl_ready ||
-          (|rd_valid)) begin
+          snap_ready || snap_room || (|rd_valid)) begin
         fail("stream port active in reset");
       end
     end
@@ -569,6 +599,9 @@ module tb_axi;
         a = u_mem.aw_log.pop_front();
         if (aw_watch) begin
           aw_order.push_back(a.id);
+        end
+        if (a.id == IdSnapWr) begin
+          snap_aws.push_back(a);
         end
         if (a.id == IdRecordWr && a.len != 0) begin
           for (int unsigned i = 0; i <= a.len; i++) begin
@@ -675,6 +708,16 @@ module tb_axi;
           slice_m.slot = wr_cmd[WrSlice].slot;
           slice_m.job = new_job(WrSlice, slice_m.slot);
         end
+        if (wr_cmd_hs[WrSnap]) begin
+          if (!snap_room) begin
+            fail("saved-set command taken without room");
+          end
+          snap_m.active = 1'b1;
+          snap_m.addr = addr_t'(wr_cmd[WrSnap].addr);
+          snap_m.beat = 0;
+          snap_m.slot = wr_cmd[WrSnap].slot;
+          snap_m.job = new_job(WrSnap, snap_m.slot);
+        end
         if (wr_cmd_hs[WrCmpl]) begin
           cmpl_cmd_m.addr = addr_t'(wr_cmd[WrCmpl].addr) & ~addr_t'(31);
           cmpl_cmd_m.slot = wr_cmd[WrCmpl].slot;
@@ -713,6 +756,29 @@ module tb_axi;
               job_state[slice_m.job] = 1;
               job_done_cycle[slice_m.job] = now;
               slice_m.active = 1'b0;
+            end
+          end
+        end
+        if (snap_valid && !snap_ready && snap_m.active) begin
+          fail("saved-set beat stalled");
+        end
+        if (snap_hs) begin
+          if (!snap_m.active) begin
+            fail("saved-set beat without a command");
+          end else begin
+            for (int unsigned i = 0; i < 16; i++) begin
+              expect_byte(WrSnap, snap_m.job, snap_m.addr + 16 * snap_m.beat + i,
+                          snap_beat.data[8*i+:8]);
+            end
+            if (snap_beat.last != (snap_m.beat == SnapBeats - 1)) begin
+              fail($sformatf("saved-set beat %0d last %0d", snap_m.beat, snap_beat.last));
+            end
+            snap_m.beat++;
+            if (snap_m.beat == SnapBeats) begin
+              job_state[snap_m.job] = 1;
+              job_done_cycle[snap_m.job] = now;
+              snap_m.active = 1'b0;
+              snap_last_cycle = now;
             end
           end
         end
@@ -766,11 +832,29 @@ module tb_axi;
         end
       end
 
+      // a saved set counts as pending from its command until its bytes are written and
+      // acknowledged, except that a burst reported by the bus timeout no longer counts
+      if (wr_cmd_valid[WrSnap] && !snap_pending) begin
+        fail("saved-set command offered while snap_pending is low");
+      end
+      foreach (open_jobs[i]) begin
+        int j;
+        j = open_jobs[i];
+        if (job_stream[j] == WrSnap && job_state[j] <= 1 && job_got[j] < job_need[j] &&
+            !snap_pending && !drain) begin
+          fail($sformatf("saved set of slot %0d not written while snap_pending is low",
+                         job_slot[j]));
+        end
+      end
+
       // error reports, charged to the slot of the burst
       if (bus_err.valid) begin
         logic [AxiIdW-1:0] id;
         int q;
         bus_errs_seen++;
+        if (bus_err.write && bus_err.stream == 2'(WrSnap)) begin
+          snap_errs++;
+        end
         id = stream_id(bus_err.write, int'(bus_err.stream));
         q = (bus_err.write ? 16 : 0) + int'(id);
         if (exp_err[q].size() == 0) begin
@@ -896,8 +980,12 @@ module tb_axi;
     drivers--;
   endtask
 
+  // saved sets share slots 0 to 3 with the record stream, as the running job takes them
   function automatic logic [SlotW-1:0] next_wr_slot(int w);
     wr_slot_turn[w] = (wr_slot_turn[w] + 1) % 5;
+    if (w == WrSnap) begin
+      return SlotW'((15 + int'(wr_slot_turn[w])) % 16);
+    end
     return SlotW'(5 * w + int'(wr_slot_turn[w]));
   endfunction
 
@@ -1052,6 +1140,56 @@ module tb_axi;
     drivers--;
   endtask
 
+  // a saved set as the context store hands it over: the command in a cycle with room, then
+  // 32 beats on consecutive cycles, which a started copy always completes
+  task automatic send_set(addr_t a, logic [SlotW-1:0] slot, int unsigned delay);
+    slp_stream_cmd_t c;
+    c.addr = AddrW'(a);
+    c.len = SnapBytes;
+    c.slot = slot;
+    wr_cmd[WrSnap] = c;
+    wr_cmd_valid[WrSnap] = 1'b1;
+    do tick(); while (!wr_cmd_hs[WrSnap] && !kill);
+    wr_cmd_valid[WrSnap] = 1'b0;
+    if (!wr_cmd_hs[WrSnap]) begin
+      return;
+    end
+    wait_cycles(delay);
+    for (int unsigned i = 0; i < SnapBeats && rst_ni; i++) begin
+      slp_snap_beat_t beat;
+      for (int k = 0; k < 4; k++) begin
+        beat.data[32*k+:32] = rnd();
+      end
+      beat.last = (i == SnapBeats - 1);
+      snap_beat = beat;
+      snap_valid = 1'b1;
+      do tick(); while (!snap_hs && rst_ni);
+    end
+    snap_valid = 1'b0;
+  endtask
+
+  task automatic snap_driver();
+    drivers++;
+    while (!stop && !kill) begin
+      addr_t a;
+      while (!snap_room && !stop && !kill) begin
+        tick();
+      end
+      if (stop || kill) begin
+        break;
+      end
+      a = next_addr(1'b1, WrSnap, hang_mode ? HangBase + 40'hB0_0000 :
+                        WrRegionBase + RegionSize * WrSnap, SnapBytes, SnapBytes);
+      send_set(a, next_wr_slot(WrSnap), urange(0, 3));
+      if (chance(50)) begin
+        wait_cycles(urange(0, gap_max * 20));
+      end
+    end
+    wr_cmd_valid[WrSnap] = 1'b0;
+    snap_valid = 1'b0;
+    drivers--;
+  endtask
+
   task automatic cancel_driver();
     drivers++;
     while (!stop && !kill) begin
@@ -1088,6 +1226,7 @@ module tb_axi;
       rec_driver();
       slice_driver();
       cmpl_driver();
+      snap_driver();
     join_none
     if (cancel_on) begin
       fork
@@ -1149,6 +1288,9 @@ module tb_axi;
     end
     if (wr_pending != '0) begin
       fail($sformatf("%s: writes pending %h when idle", phase, wr_pending));
+    end
+    if (snap_pending) begin
+      fail($sformatf("%s: saved-set writes pending when idle", phase));
     end
   endtask
 
@@ -1312,6 +1454,131 @@ module tb_axi;
            ));
     end
     rd_ready_pct = 70;
+  endtask
+
+  // saved sets: two bursts per set, an error charged to its slot, sets back to back, and a
+  // drain with one burst of a set issued
+  task automatic snap_phase();
+    localparam int unsigned BackToBack = 4;
+    addr_t a;
+    logic [SlotW-1:0] slot;
+    int unsigned n;
+    int unsigned errs_before;
+    int unsigned gap_most;
+    mem_profile(2, 40, 0, 100, 100);
+    wait_cycles(3);
+
+    snap_aws.delete();
+    a = next_addr(1'b1, WrSnap, WrRegionBase + RegionSize * WrSnap, SnapBytes, SnapBytes);
+    send_set(a, 5'd15, 0);
+    settle("saved set");
+    if (snap_aws.size() != 2) begin
+      fail($sformatf("saved set written in %0d bursts", snap_aws.size()));
+    end else begin
+      for (int i = 0; i < 2; i++) begin
+        if (snap_aws[i].addr != a + addr_t'(256 * i) || snap_aws[i].len != 15) begin
+          fail($sformatf("saved-set burst %0d at %h of %0d beats", i, snap_aws[i].addr,
+                         snap_aws[i].len + 1));
+        end
+      end
+    end
+
+    u_mem.err_enable = 1'b1;
+    do begin
+      a = next_addr(1'b1, WrSnap, WrRegionBase + RegionSize * WrSnap, SnapBytes, SnapBytes);
+    end while (err_resp(a, 1'b1, 1'b1) == 2'b00);
+    errs_before = snap_errs;
+    slot = 5'd2;
+    send_set(a, slot, 1);
+    wait_written(slot);
+    settle("saved set with errors");
+    if (snap_errs != errs_before + 2) begin
+      fail($sformatf("%0d saved-set errors reported, 2 expected", snap_errs - errs_before));
+    end
+    u_mem.err_enable = 1'b0;
+
+    gap_most = 0;
+    snap_last_cycle = 0;
+    repeat (BackToBack) begin
+      n = 0;
+      while (!snap_room) begin
+        tick();
+        n++;
+      end
+      if (snap_last_cycle != 0 && u_mem.cycle - snap_last_cycle > gap_most) begin
+        gap_most = int'(u_mem.cycle - snap_last_cycle);
+      end
+      a = next_addr(1'b1, WrSnap, WrRegionBase + RegionSize * WrSnap, SnapBytes, SnapBytes);
+      send_set(a, next_wr_slot(WrSnap), 0);
+    end
+    settle("saved sets back to back");
+    $display("saved sets: room again at most %0d cycles after the last beat of a set", gap_most);
+    if (gap_most > SnapRoomCycles) begin
+      fail($sformatf("saved-set room %0d cycles after the last beat, at most %0d allowed",
+                     gap_most, SnapRoomCycles));
+    end
+
+    u_mem.aw_pct = 0;
+    a = next_addr(1'b1, WrSnap, WrRegionBase + RegionSize * WrSnap, SnapBytes, SnapBytes);
+    send_set(a, next_wr_slot(WrSnap), 0);
+    wait_cycles(5);
+    if (!axi_awvalid || addr_t'(axi_awaddr) != a) begin
+      fail("first saved-set burst not waiting on AW");
+    end
+    drain <= 1'b1;
+    drain_start = u_mem.cycle + 1;
+    @(posedge clk_i);
+    clear_streams();
+    wait_cycles(3);
+    u_mem.aw_pct = 100;
+    n = 0;
+    while (!idle && n < 2000) begin
+      tick();
+      n++;
+    end
+    if (!idle || snap_pending) begin
+      fail("drain with a saved set half issued did not reach idle");
+    end
+    for (int unsigned i = 0; i < SnapBytes; i++) begin
+      if (written.exists(a + i) != (i < SnapBytes / 2)) begin
+        fail($sformatf("drain: saved-set byte %0d %s", i,
+                       (i < SnapBytes / 2) ? "of the issued burst not written" :
+                                              "of the discarded burst written"));
+        break;
+      end
+    end
+    wait_cycles(3);
+    drain <= 1'b0;
+    @(posedge clk_i);
+    clear_streams();
+    wait_cycles(2);
+    a = next_addr(1'b1, WrSnap, WrRegionBase + RegionSize * WrSnap, SnapBytes, SnapBytes);
+    send_set(a, next_wr_slot(WrSnap), 0);
+    settle("saved set after drain");
+
+    // a set that is never answered stops counting as pending at its timeouts
+    pulses.delete();
+    bus_timeout = 300;
+    timeout_allowed = 1'b1;
+    slot = 5'd3;
+    hang_mode = 1'b1;
+    a = next_addr(1'b1, WrSnap, HangBase + 40'hB0_0000, SnapBytes, SnapBytes);
+    hang_mode = 1'b0;
+    send_set(a, slot, 0);
+    wait_cycles(300 + 100);
+    if (pulses.size() != 2 || pulses[0].slot != slot || pulses[1].slot != slot) begin
+      fail($sformatf("%0d timeouts for the saved set that is never answered", pulses.size()));
+    end
+    if (snap_pending || idle) begin
+      fail($sformatf("saved set timed out: snap_pending %0d idle %0d", snap_pending, idle));
+    end
+    pulses.delete();
+    pin_reset(3);
+    clear_streams();
+    timeout_allowed = 1'b0;
+    bus_timeout = 3000;
+    mem_profile(2, 40, 10, 100, 70);
+    wait_cycles(3);
   endtask
 
   task automatic drain_phase();
@@ -1576,6 +1843,7 @@ module tb_axi;
 
     bandwidth_phase();
     inflight_phase();
+    snap_phase();
 
     mem_profile(2, 40, 10, 100, 70);
     rd_ready_pct = 70;

@@ -110,6 +110,87 @@ started, and ``abort_i`` makes it discard the rest of the current one. The
 stream delivers packets in job order, so a drop never touches the data of
 another job.
 
+Bus buffers
+-----------
+
+Each stream of the AXI master has a buffer of its own, sized by the credit
+that keeps its bursts going at 100 cycles of memory latency. Buffers over
+4,096 bits are held in the ASAP7 register-file macros through
+``slp_ram_2p``, which has one write port and one read port and gives read
+data one cycle after the read. The wrapper uses ``fakeregfile_32x46`` for
+up to 32 words and ``fakeregfile_128x64`` for up to 128, one macro per
+column of 46 or 64 bits. A last column of up to a quarter of the macro
+width stays in flops. Arrays of 4,096 bits or less stay in flops.
+
+A read stream takes credit for a whole burst when the burst is loaded into
+the AR register, and gets it back one beat at a time as beats leave its
+buffer. A beat's credit is held for the AR register cycle, the memory
+latency, the R input register, the buffer write and the output stage,
+about 104 cycles at 100 cycles of latency, and the last beat of a burst 15
+cycles longer. A stream whose consumer takes one beat per cycle therefore
+needs about 120 beats of credit to keep the bus busy, and eight 16-beat
+bursts need 128. ``RdSlice`` and ``RdRecord`` get 128 beats. ``RdTable``
+feeds the initial states at eight per cycle, half a beat per cycle, into a
+load that overlaps the running job, and keeps 32 beats (two bursts).
+``RdDesc`` keeps two 4-beat descriptors.
+
+A write burst is issued once its beats are buffered, and W sends them from
+the next cycle on, so its buffer space is freed by W and not by the B
+response. The memory latency does not size a write buffer. 32 beats let
+one 16-beat burst fill while the one before it is sent. Write bursts in
+flight are bounded by the trackers (eight on ``WrRecord`` and ``WrSlice``,
+four on ``WrSnap``). The saved-set buffer holds exactly one set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Beats
+     - Bits per beat
+     - Bits
+     - Storage
+   * - ``RdDesc``
+     - 8
+     - 129
+     - 1,032
+     - flops
+   * - ``RdTable``
+     - 32
+     - 129
+     - 4,128
+     - 3 ``fakeregfile_32x46``
+   * - ``RdSlice``, ``RdRecord``
+     - 128
+     - 129
+     - 16,512
+     - 2 ``fakeregfile_128x64`` and 128 bits of flops each
+   * - ``WrRecord``
+     - 32
+     - 128
+     - 4,096
+     - flops
+   * - ``WrSlice``
+     - 32
+     - 144
+     - 4,608
+     - 3 ``fakeregfile_32x46`` and 192 bits of flops
+   * - ``WrCmpl``
+     - 2
+     - 128
+     - 256
+     - flops
+   * - ``WrSnap``
+     - 32
+     - 128
+     - 4,096
+     - flops
+
+A read beat carries its error flag beside the 128 data bits, and a slice
+write beat its 16 strobes. Synthesis removes the streams that a variant
+does not use, so the decoder holds the macros of ``RdTable`` and
+``RdSlice`` (five) and the encoder those of ``RdTable``, ``RdRecord`` and
+``WrSlice`` (eight).
+
 Decoder bit window
 ------------------
 

@@ -5,7 +5,7 @@ AXI4 master
 stream commands into INCR bursts on one 128-bit AXI4 master and returns read
 data as packets of ``slp_rd_beat_t`` beats. Every burst carries the job slot
 of its command, so error responses and timeouts are charged to the job that
-owns the data. Four read streams and three write streams share the master,
+owns the data. Four read streams and four write streams share the master,
 each with its own AXI ID, buffer and in-flight tracker, so a stream that
 waits never holds up another.
 
@@ -39,13 +39,13 @@ from the AW register to its B.
      - table header and initial states
    * - ``RdSlice``
      - 2
-     - 64
+     - 128
      - 16
      - 8
      - decoder slice bytes
    * - ``RdRecord``
      - 3
-     - 64
+     - 128
      - 16
      - 8
      - encoder coefficient records
@@ -59,7 +59,7 @@ from the AW register to its B.
      - 9
      - 32
      - 16
-     - 4
+     - 8
      - encoder slice bytes
    * - ``WrCmpl``
      - 10
@@ -67,14 +67,31 @@ from the AW register to its B.
      - 2
      - 1
      - completion records
+   * - ``WrSnap``
+     - 11
+     - 32
+     - 16
+     - 4
+     - saved context sets
 
 The design is split into ``slp_axi_rd`` (one per read stream),
-``slp_axi_wr_rec``, ``slp_axi_wr_slice`` and ``slp_axi_wr_cmpl``, which share
-``slp_axi_track`` (bursts in flight with their slots and issue times) and
-``slp_axi_queue`` (closed write bursts). ``slp_axi`` holds the AR and AW
-arbiters, the W engine, the R and B input registers, the error and timeout
-reports and the idle and pending outputs. Data buffers are ``slp_fifo``
-instances.
+``slp_axi_wr_rec``, ``slp_axi_wr_slice``, ``slp_axi_wr_snap`` and
+``slp_axi_wr_cmpl``. Every stream has an ``slp_axi_track`` (bursts in flight
+with their slots and issue times). The record, slice and saved-set streams
+place or pack their beats and hand closed bursts to one
+``slp_axi_wr_issue`` each, which holds the burst queue (``slp_axi_queue``),
+the data buffer, the count of beats owed to W and the tracker. ``slp_axi``
+holds the AR and AW arbiters, the W engine, the R and B input registers, the
+error and timeout reports and the idle and pending outputs.
+
+Data buffers are ``slp_axi_fifo`` instances. A buffer of up to 4,096 bits
+is an ``slp_fifo`` in flops. A larger one keeps its entries in
+``slp_ram_2p``, which maps them to the ASAP7 register-file macros, and reads
+ahead into a two-entry output stage, so one entry can leave in every cycle.
+An entry pushed into an empty buffer skips the RAM and is at the output in
+the next cycle, as in a flop buffer, so every latency below holds for both
+kinds. Sizes and macros are given in the microarchitecture document
+(section "Bus buffers").
 
 Ports
 -----
@@ -111,6 +128,16 @@ Ports
    * - ``cmpl_i``, ``cmpl_valid_i``, ``cmpl_ready_o``
      - in, out
      - completion record
+   * - ``snap_beat_i``, ``snap_valid_i``, ``snap_ready_o``
+     - in, out
+     - saved-set beats, 32 per set, ``last`` on the final one
+   * - ``snap_room_o``
+     - out
+     - the saved-set stream can take a command and a whole set
+   * - ``snap_pending_o``
+     - out
+     - a saved-set command is offered or held, or a set is buffered or has
+       a burst without its B
    * - ``cmpl_done_o``, ``cmpl_err_o``
      - out
      - one-cycle pulse at the completion's B, with its error
@@ -223,6 +250,37 @@ two-beat burst. ``cmpl_done_o`` pulses with ``cmpl_err_o`` two cycles after
 its B is taken. One completion is handled at a time, and the next command is
 taken after that pulse.
 
+Saved-set write stream
+----------------------
+
+A ``WrSnap`` command gives the 512-byte aligned address of a saved set, its
+length (512) and the slot of the job that takes it. The context store
+offers the command only in a cycle in which ``snap_room_o`` is high, and
+then the 32 beats of the set on consecutive cycles from the next cycle on.
+``snap_room_o`` is high while no command is held and the buffer of one set
+is empty, that is once every W beat of the previous set has been sent. A
+command offered with room is taken at once, and its beats are never
+stalled. A command offered without room is taken once the previous command
+has its last beat, and its beats then wait for buffer space.
+
+Each half of the set (16 beats, 256 bytes) closes as one INCR burst with
+ID 11 and every strobe set, the first at the command address and the
+second 256 bytes above it. The 512-byte alignment keeps both inside a 4 KB
+page. A B error charges the burst's slot through ``bus_err_o`` with
+``write`` 1 and stream 3, and ``wr_pending_o`` of the slot covers the held
+command, the buffered beats and every burst without its B.
+
+``snap_pending_o`` is combinational: it is high in the cycle a command is
+offered, and it stays high while a command is held, a beat is buffered, a
+burst waits for its AW or its W beats, or an issued burst has neither its B
+nor a timeout report. A burst reported by the bus timeout no longer counts,
+so a lost B response does not hold back a job that restores the set. It
+still counts for ``idle_o`` and ``wr_pending_o``.
+
+In a drain, issued bursts finish as described below, and a set of which no
+burst was issued is discarded. A set with only its first burst issued
+therefore writes its first 256 bytes only.
+
 Write bursts
 ------------
 
@@ -264,6 +322,55 @@ An R error report and a B error report never share a cycle. When both fall
 due together the R report goes first, and ``axi_bready_o`` is low for that
 cycle.
 
+Eight bursts in flight
+----------------------
+
+Eight read bursts and eight write bursts can be in flight on both
+variants. The read limit is shared by the read streams, and the write limit
+by the write streams. A single stream can reach it where its tracker holds
+eight bursts, that is ``RdSlice``, ``RdRecord``, ``WrRecord`` and
+``WrSlice``.
+
+A read stream requests a burst only while its credit covers the burst, and
+its credit is the free space of its buffer. ``RdSlice`` and ``RdRecord``
+hold 128 beats, so with an empty buffer they can issue eight 16-beat bursts
+whether or not the consumer takes beats. A stream issues at most one burst
+every second cycle, so the eighth AR is loaded about 16 cycles after the
+first, and the first burst completes 16 beats after its latency. Eight
+reads are therefore in flight when all of these hold:
+
+* the packet (slice bytes in the decoder, records in the encoder) has at
+  least eight bursts left to issue, which a packet of 2,048 bytes or more
+  has;
+* the stream's buffer is empty when those bursts are requested, as it is
+  at the first job after a reset or an idle period, or when the consumer
+  keeps up with the memory;
+* the read latency is at least 20 cycles, and ARREADY is high.
+
+The decoder consumes slice bytes far slower than they arrive. After the
+start of a long slice its buffer stays nearly full, and each new slice
+burst goes out only once 16 beats have been consumed. The encoder's record
+reads reach eight in the top-level tests ``random``, ``stalls`` and
+``err_axi_read``.
+
+A write burst is issued once all of its beats are buffered, and W sends
+them from the next cycle on, so the buffer is freed by W, not by B. Eight
+write bursts are in flight when eight bursts are issued before the first B
+comes back:
+
+* decoder: record runs close at 16 beats and at every block header, and
+  each header is a burst of its own, so blocks of one or two sub-blocks
+  give two bursts each. At 100 cycles of B latency the decoder can reach
+  eight with such blocks (the top-level test ``stalls`` does). With 16x16
+  and 32x32 blocks it needs B responses held until eight bursts are out,
+  which a record packet of 2,048 bytes or more provides.
+* encoder: slice bursts close at 16 beats (256 bytes), at a 4 KB boundary
+  and at the end of each packet. The encoder writes far fewer than 2,048
+  bytes in 100 cycles, so it reaches eight only when B responses of ID 9
+  are held until eight are outstanding, with 2,048 bytes or more of slice
+  output in one job. Completion writes wait for the B responses of their
+  job, so they do not add to the count while slice B responses are held.
+
 Bus timeout
 -----------
 
@@ -297,13 +404,13 @@ after it, every ready and valid output is low.
 Timing and area
 ---------------
 
-Synthesized alone at the ASAP7 slow corner with 0.9 ns input and output
-budgets, the unit meets 3.0 ns with about 19,700 square micrometres of
-cells. About 33,000 of its flops are the data buffers, which are cut into
-lanes of at most 4,096 bits (``slp_axi_fifo``) because the stock flow refuses
-a larger flop array and the single-port macro can't read and write in one
-cycle. A two-port register-file wrapper would move the slice and record read
-buffers into macros.
+The read buffers of ``RdTable``, ``RdSlice`` and ``RdRecord`` and the slice
+write buffer are held in register-file macros, and every other array is at
+most 4,096 bits of flops. ``make synth-unit UNIT=slp_job`` (decoder
+``slp_job``, which holds this unit) gives 41,952 cells, 11,658 of them
+registers, and 7,414 square micrometres of cells, against 83,653 cells,
+23,401 registers and 12,794 square micrometres with the buffers in flops.
+The slack of the layout estimate is 201 ps at 3.0 ns.
 
 Checks
 ------
@@ -324,8 +431,14 @@ Checks
    * - ``r_id_known``, ``r_burst_outstanding``, ``rd_beat_has_burst``,
        ``rd_beat_not_dropped``
      - every R beat belongs to an outstanding burst and finds buffer room
-   * - ``rec_data_buffered``, ``slice_data_buffered``
-     - a burst is granted only with all of its data buffered
+   * - ``issue_data_buffered``, ``issue_pop_owed``
+     - a write burst is granted only with all of its data buffered, and W
+       takes only owed beats
+   * - ``snap_beat_not_stalled``
+     - a saved-set beat of a held command is taken at once
+   * - ``ram_fifo_count_sum``, ``ram_no_read_of_write``
+     - a RAM buffer counts every entry once, and never reads the word it
+       writes
    * - (simulation only)
      - W beats per burst equal AWLEN + 1, counted apart from the W engine
    * - ``drain_held``, ``no_issue_in_drain``
@@ -348,10 +461,13 @@ and capacity, the slice strobes, the completion records and their errors,
 that each written byte was taken from its producer at least three cycles
 before its burst's AWVALID, that no multi-beat record burst covers a header
 slot, and every ``bus_err_o`` against the memory's error responses and the
-slot of the data. The memory itself checks the burst attributes, the 4 KB
-rule, WLAST, and eight bursts in flight per direction. ``wr_pending_o`` is
-checked by verifying a job's memory image when its slot falls idle, and by
-waiting for it as ``slp_job`` does.
+slot of the data. Saved-set commands are given only with ``snap_room_o``
+high, and the testbench checks that no beat of a set is stalled and that
+``snap_pending_o`` is high while a command is offered and while a set has
+bytes not yet written. The memory itself checks the burst attributes, the
+4 KB rule, WLAST, and eight bursts in flight per direction.
+``wr_pending_o`` is checked by verifying a job's memory image when its slot
+falls idle, and by waiting for it as ``slp_job`` does.
 
 .. list-table::
    :header-rows: 1
@@ -361,11 +477,25 @@ waiting for it as ``slp_job`` does.
      - Content
    * - bandwidth
      - 4 KB packets on ``RdSlice`` and ``RdRecord`` at a fixed latency of
-       100 cycles: each keeps four bursts in flight (at least three
-       required), 512 beats in 635 cycles
+       100 cycles: they keep five and four bursts in flight (at least three
+       each required), 512 beats in 629 cycles
+   * - in flight
+     - a 4 KB packet on ``RdSlice`` and then on ``RdRecord`` with the
+       consumer stalled, and 2,304 bytes on ``WrSlice`` and a 64-sub-block
+       block on ``WrRecord`` at 400 cycles of B latency: the memory must see
+       exactly eight bursts in flight each time
+   * - saved sets
+     - one set (two 16-beat bursts of ID 11 at the set address and 256
+       bytes above it), a set in a range that answers SLVERR (two errors,
+       charged to its slot), four sets back to back (``snap_room_o`` again at
+       most 20 cycles after the last beat of a set), a drain with the first
+       burst waiting on AW (its 256 bytes written, the rest not), and a set
+       that is never answered (two timeout reports, then ``snap_pending_o``
+       low while ``idle_o`` stays low)
    * - random, slow
-     - all streams with errors; the slow phase uses 80 to 200 cycles of
-       latency, 50% backpressure and mostly 64-sub-block blocks
+     - all streams with errors, saved sets among them; the slow phase uses
+       80 to 200 cycles of latency, 50% backpressure and mostly 64-sub-block
+       blocks
    * - cancel
      - random cancels of queued and running commands; cancelled packets
        must be a whole-burst prefix ending in an empty last beat

@@ -58,13 +58,15 @@ Synthesis
 ``make synth`` synthesizes ``slp_cabac_dec`` and ``slp_cabac_enc`` from
 ``rtl/slp_cabac_dec.f`` and ``rtl/slp_cabac_enc.f``, and ``make synth-unit
 UNIT=name`` synthesizes one unit from the file list of its variant. Synthesis
-reads the slow-corner RVT libraries and the ``fakeram7_256x32`` model, bars the
+reads the slow-corner RVT libraries and the macro models (``fakeram7_256x32``,
+``fakeregfile_32x46``, ``fakeregfile_128x64``), bars the
 cells that the layout platform bars, and keeps every register in the polarity
 of the source so that the gate-level simulation shows the stored values of the
 RTL. In the decoder, ``slp_arith_pair_dec``,
 ``slp_arith_bypass_dec`` and ``slp_arith_ctx_dec`` stay modules in place, so
 that the timing report can name paths through them. An array over 4,096 bits
-that is not behind ``slp_ram_1p`` stops the run.
+that is not behind ``slp_ram_1p`` or ``slp_ram_2p`` stops the run, and so does
+a flop array over 4,096 bits in ``memories.rpt``.
 
 .. list-table::
    :header-rows: 1
@@ -96,7 +98,12 @@ and the tables below give both.
 
 ``syn/checks.tcl`` lists the macros of each build, and ``make synth`` fails
 when the netlist holds others. Each build must hold exactly one
-``fakeram7_256x32``, for the neighbor line buffer in ``slp_nbr``. The context
+``fakeram7_256x32``, for the neighbor line buffer in ``slp_nbr``, and one
+register-file macro per column of each bus buffer over 4,096 bits in
+``slp_job``. The decoder holds three ``fakeregfile_32x46`` (``RdTable``) and
+two ``fakeregfile_128x64`` (``RdSlice``). The encoder holds three
+``fakeregfile_32x46`` (``RdTable``), two ``fakeregfile_128x64`` (``RdRecord``)
+and three ``fakeregfile_32x46`` (``WrSlice``). The context
 banks of ``slp_ctx`` (two banks of 512 seven-bit states) are registers, which
 the context stage reads in the same cycle.
 
@@ -162,11 +169,11 @@ layouts cover.
    * - ``WC_LIB_FILES``, ``BC_LIB_FILES``
      - the platform's NLDM files of the corner and ``ADDITIONAL_LIBS``
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
-     - ``fakeram7_256x32``
+     - ``fakeram7_256x32``, ``fakeregfile_32x46``, ``fakeregfile_128x64``
    * - ``MACRO_PLACE_HALO``
      - 2 um by 2 um
    * - ``GDS_ALLOW_EMPTY``
-     - ``fake.*`` (the fakeram has no layout)
+     - ``fake.*`` (the fake macros have no layout)
    * - ``CORE_UTILIZATION``, ``CORE_ASPECT_RATIO``, ``CORE_MARGIN``
      - 45 %, 1, 2 um
    * - ``DIE_AREA``, ``CORE_AREA`` of ``slp_nbr``
@@ -263,7 +270,7 @@ Synthesis of the builds (``make synth``):
    * - macros
      - one ``fakeram7_256x32`` in ``u_nbr``
      - one ``fakeram7_256x32`` in ``u_nbr``
-     - exactly that one
+     - exactly those of ``syn/checks.tcl``
    * - memories in ``slp_ctx``
      - none
      - none

@@ -13,9 +13,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# neighbor line buffer macro
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+# neighbor line buffer macro and the register files of the bus buffers; the flow's
+# macro placer places them
+MACRO_CELLS = fakeram7_256x32 fakeregfile_32x46 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach cell,$(MACRO_CELLS),$(PLATFORM_DIR)/lef/$(cell).lef)
+export ADDITIONAL_LIBS = $(foreach cell,$(MACRO_CELLS),$(PLATFORM_DIR)/lib/NLDM/$(cell).lib)
 export MACRO_PLACE_HALO = 2 2
 # the fakeram macros have no layout of their own
 export GDS_ALLOW_EMPTY = fake.*

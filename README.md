@@ -113,9 +113,14 @@ found by review, with its reason.
 - `make gate-sim` passes the smoke test on both netlists, but the
   testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
   they stay bound to signals that a netlist lacks.
-- Area: the AXI read and write buffers are about 33,000 flops because the
-  project has no two-port RAM wrapper yet (the ASAP7 register-file macros
-  would hold them).
+- `reset_soft` of the encoder fails with seed 1 (and on earlier commits with
+  seed 5): when the soft reset drain starts while the context store is
+  taking initial-state beats, `slp_job` withdraws the beat that the context
+  store has not yet taken, and the context store's handshake assertion
+  (`init_beat_hold`) fires before the engine reset arrives. The withdrawal
+  breaks the stable-valid rule of the microarchitecture document; either the
+  beat must be held until the engine reset or the rule must name this
+  exception.
 - Coverage: `make coverage` measures 99.8 % of lines and 98.7 % of branches
   after the listed exclusions (target 90 %), but three cover points of the
   test plan are not reached: eight reads and eight writes outstanding (the

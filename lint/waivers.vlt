@@ -15,3 +15,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/include/slp_cabac_core.svh" -match "*'so
 lint_off -rule UNUSEDSIGNAL -file "*rtl/include/slp_cabac_core.svh" -match "*'rec_ready'*"
 // the snapshot kind field is served by the port once saved sets reach the engine
 lint_off -rule UNUSEDSIGNAL -file "*rtl/arith/slp_port_*.sv" -match "*in_req*"
+// the syntax port does not take the snapshot handshake of the context store yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/include/slp_cabac_core.svh" -match "*'snapshot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/include/slp_cabac_core.svh" -match "*'snap_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/include/slp_cabac_core.svh" -match "*'snap_busy'*"

@@ -10,9 +10,8 @@ module ctx_props
     input logic init_start_i,
     input slp_rd_beat_t init_beat_i,
     input logic init_valid_i,
-    input logic snapshot_i,
-    input logic idle_reserve_i,
-    input logic invalidate_i
+    input logic snap_valid_i,
+    input logic snap_room_i
 );
 
   localparam int unsigned LoadBeats = NumCtx / StatesPerBeat;
@@ -20,25 +19,34 @@ module ctx_props
   logic [3:0][StateW-1:0] rd_state;
   logic init_ready;
   slp_idle_e idle_state;
+  logic snap_ready;
+  logic snap_busy;
+  slp_snap_beat_t snap_beat;
+  logic snap_beat_valid;
 
   slp_ctx u_ctx (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .swap_i        (swap_i),
-      .rd_i          (rd_i),
-      .rd_state_o    (rd_state),
-      .wr_i          (wr_i),
-      .init_start_i  (init_start_i),
-      .init_beat_i   (init_beat_i),
-      .init_valid_i  (init_valid_i),
-      .init_ready_o  (init_ready),
-      .snapshot_i    (snapshot_i),
-      .idle_reserve_i(idle_reserve_i),
-      .invalidate_i  (invalidate_i),
-      .idle_state_o  (idle_state)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .swap_i           (swap_i),
+      .rd_i             (rd_i),
+      .rd_state_o       (rd_state),
+      .wr_i             (wr_i),
+      .init_start_i     (init_start_i),
+      .init_beat_i      (init_beat_i),
+      .init_valid_i     (init_valid_i),
+      .init_ready_o     (init_ready),
+      .idle_state_o     (idle_state),
+      .snap_valid_i     (snap_valid_i),
+      .snap_ready_o     (snap_ready),
+      .snap_busy_o      (snap_busy),
+      .snap_room_i      (snap_room_i),
+      .snap_beat_o      (snap_beat),
+      .snap_beat_valid_o(snap_beat_valid),
+      .snap_beat_ready_i(1'b1)
   );
 
-  // start in reset, watched context held constant, no swap during a load
+  // start in reset, watched context held constant, no swap during a load, and neither a write
+  // nor a swap while a copy runs, because the port holds later requests
   logic first_cycle_q = 1'b1;
   logic [CtxW-1:0] watch_hold_q;
 
@@ -55,6 +63,7 @@ module ctx_props
     end
     if (rst_ni) begin
       assume (!(swap_i && idle_state == IdleLoading));
+      assume (!(snap_busy && (swap_i || wr_i[0].valid || wr_i[1].valid)));
     end
   end
 
@@ -66,12 +75,9 @@ module ctx_props
   logic load_err_q;
   logic beat_take;
   logic load_done;
-  logic snapshot_take;
 
   assign beat_take = init_valid_i && init_ready;
   assign load_done = upper_q && (beats_q == 6'(LoadBeats));
-  assign snapshot_take = snapshot_i && !idle_reserve_i && !invalidate_i && !swap_i &&
-      !init_start_i && (idle_q != IdleLoading);
 
   always_comb begin
     idle_d = idle_q;
@@ -83,12 +89,26 @@ module ctx_props
       if (load_done) begin
         idle_d = load_err_q ? IdleEmpty : IdleTable;
       end
-    end else if (invalidate_i) begin
-      if (idle_q == IdleSnapshot) begin
-        idle_d = IdleEmpty;
-      end
-    end else if (snapshot_take) begin
-      idle_d = IdleSnapshot;
+    end
+  end
+
+  // copy-out: 32 beats on consecutive cycles after the handshake
+  logic copy_q;
+  logic [5:0] copy_beat_q;
+  logic copy_take;
+
+  assign copy_take = snap_valid_i && snap_room_i && !copy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_q <= 1'b0;
+      copy_beat_q <= '0;
+    end else if (copy_take) begin
+      copy_q <= 1'b1;
+      copy_beat_q <= '0;
+    end else if (copy_q) begin
+      copy_q <= (copy_beat_q != 6'(SnapBeats - 1));
+      copy_beat_q <= copy_beat_q + 1'b1;
     end
   end
 
@@ -129,7 +149,7 @@ module ctx_props
   assign watch_beat = beat_take && (beats_q[4:0] == watch_ctx_i[CtxW-1:4]);
   assign beat_state = init_beat_i.data[8*watch_ctx_i[3:0]+:StateW];
 
-  // the writes of this cycle, which a snapshot includes
+  // the writes of this cycle
   always_comb begin
     after_write_valid = active_valid_q;
     after_write = active_q;
@@ -142,12 +162,12 @@ module ctx_props
     end
   end
 
-  // a swap loads a table or snapshot and overrides the writes of its cycle
+  // a swap loads the idle bank and overrides the writes of its cycle
   always_comb begin
     active_valid_d = after_write_valid;
     active_d = after_write;
     if (swap_i) begin
-      active_valid_d = idle_valid_q && (idle_q == IdleTable || idle_q == IdleSnapshot);
+      active_valid_d = idle_valid_q && (idle_q == IdleTable);
       active_d = idle_state_q;
     end
   end
@@ -161,14 +181,11 @@ module ctx_props
     end else begin
       active_valid_q <= active_valid_d;
       active_q <= active_d;
-      if (swap_i || init_start_i || (invalidate_i && idle_q == IdleSnapshot)) begin
+      if (swap_i || init_start_i) begin
         idle_valid_q <= 1'b0;
       end else if (watch_beat) begin
         idle_valid_q <= 1'b1;
         idle_state_q <= beat_state;
-      end else if (snapshot_take) begin
-        idle_valid_q <= after_write_valid;
-        idle_state_q <= after_write;
       end
     end
   end
@@ -184,6 +201,17 @@ module ctx_props
 
       // idle bank state follows its priority table
       assert (idle_state == idle_q);
+
+      // the copy: handshake, busy, beat order and the watched context's byte
+      assert (snap_ready == (snap_room_i && !copy_q));
+      assert (snap_busy == copy_q);
+      assert (snap_beat_valid == copy_q);
+      if (copy_q) begin
+        assert (snap_beat.last == (copy_beat_q == 6'(SnapBeats - 1)));
+        if (active_valid_q && copy_beat_q[4:0] == watch_ctx_i[CtxW-1:4]) begin
+          assert (snap_beat.data[8*watch_ctx_i[3:0]+:8] == {1'b0, active_q});
+        end
+      end
 
       // auxiliary invariants: both banks, load progress
       if (active_valid_q) begin
@@ -213,15 +241,21 @@ module ctx_props
       if (idle_q == IdleTable) begin
         assert (idle_valid_q);
       end
+      assert (u_ctx.copy_q == copy_q);
+      if (copy_q) begin
+        assert (u_ctx.copy_beat_q == copy_beat_q[4:0]);
+        assert (copy_beat_q < 6'(SnapBeats));
+      end
     end
   end
 
   // reachability of the cases above
   always_ff @(posedge clk_i) begin
     if (rst_ni && !first_cycle_q) begin
-      cover (swap_i && idle_q == IdleSnapshot && idle_valid_q && idle_state_q != active_q);
-      cover (snapshot_take && wr_i[1].valid && wr_i[1].addr == watch_ctx_i &&
+      cover (swap_i && active_valid_q && wr_i[0].valid && wr_i[0].addr == watch_ctx_i);
+      cover (copy_take && wr_i[1].valid && wr_i[1].addr == watch_ctx_i &&
              wr_i[1].state != active_q);
+      cover (copy_q && copy_beat_q[4:0] == watch_ctx_i[CtxW-1:4] && idle_q == IdleLoading);
       cover (rd_i[0].addr == watch_ctx_i && active_valid_q && wr_i[0].valid &&
              wr_i[0].addr == watch_ctx_i && wr_i[0].state != active_q);
       cover (watch_beat && watch_ctx_i[3]);

@@ -11,10 +11,14 @@ module slp_ctx_props
     input slp_rd_beat_t init_beat_i,
     input logic init_valid_i,
     input logic init_ready_o,
-    input logic snapshot_i,
-    input logic idle_reserve_i,
-    input logic invalidate_i,
-    input slp_idle_e idle_state_o
+    input slp_idle_e idle_state_o,
+    input logic snap_valid_i,
+    input logic snap_ready_o,
+    input logic snap_busy_o,
+    input logic snap_room_i,
+    input slp_snap_beat_t snap_beat_o,
+    input logic snap_beat_valid_o,
+    input logic snap_beat_ready_i
 );
 
   localparam int unsigned LoadBeats = NumCtx / StatesPerBeat;
@@ -27,12 +31,9 @@ module slp_ctx_props
   logic load_err_q;
   logic beat_take;
   logic load_done;
-  logic snapshot_take;
 
   assign beat_take = init_valid_i && init_ready_o;
   assign load_done = upper_q && (beats_q == LoadBeats);
-  assign snapshot_take = snapshot_i && !idle_reserve_i && !invalidate_i && !swap_i &&
-      !init_start_i && (idle_q != IdleLoading);
 
   always_comb begin
     idle_d = idle_q;
@@ -44,12 +45,6 @@ module slp_ctx_props
       if (load_done) begin
         idle_d = load_err_q ? IdleEmpty : IdleTable;
       end
-    end else if (invalidate_i) begin
-      if (idle_q == IdleSnapshot) begin
-        idle_d = IdleEmpty;
-      end
-    end else if (snapshot_take) begin
-      idle_d = IdleSnapshot;
     end
   end
 
@@ -75,7 +70,7 @@ module slp_ctx_props
     end
   end
 
-  // both banks, with the writes of this cycle that a snapshot includes
+  // both banks, with the writes of this cycle
   logic [StateW-1:0] active_q[NumCtx];
   logic [NumCtx-1:0] active_valid_q;
   logic [StateW-1:0] idle_bank_q[NumCtx];
@@ -101,33 +96,77 @@ module slp_ctx_props
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_valid_q <= '0;
-      idle_valid_q <= '0;
+      idle_valid_q   <= '0;
     end else begin
-      // a swap loads a table or snapshot and overrides the writes of its cycle
+      // a swap loads the idle bank and overrides the writes of its cycle
       for (int e = 0; e < NumCtx; e++) begin
         if (swap_i) begin
           active_q[e] <= idle_bank_q[e];
-          active_valid_q[e] <= idle_valid_q[e] && (idle_q == IdleTable || idle_q == IdleSnapshot);
+          active_valid_q[e] <= idle_valid_q[e] && (idle_q == IdleTable);
         end else begin
           active_q[e] <= after_write[e];
           active_valid_q[e] <= after_write_valid[e];
         end
       end
 
-      if (swap_i || init_start_i || (invalidate_i && idle_q == IdleSnapshot)) begin
+      if (swap_i || init_start_i) begin
         idle_valid_q <= '0;
       end else if (beat_take) begin
         for (int i = 0; i < StatesPerBeat; i++) begin
-          idle_bank_q[StatesPerBeat*(beats_q%LoadBeats)+i] <= init_beat_i.data[8*i+:StateW];
+          idle_bank_q[StatesPerBeat*(beats_q%LoadBeats)+i]  <= init_beat_i.data[8*i+:StateW];
           idle_valid_q[StatesPerBeat*(beats_q%LoadBeats)+i] <= 1'b1;
         end
-      end else if (snapshot_take) begin
-        for (int e = 0; e < NumCtx; e++) begin
-          idle_bank_q[e] <= after_write[e];
-        end
-        idle_valid_q <= after_write_valid;
       end
     end
+  end
+
+  // copy-out: the set as the active bank holds it after the handshake, one row a beat
+  logic [StateW-1:0] copy_set_q[NumCtx];
+  logic [NumCtx-1:0] copy_valid_q;
+  logic copy_q;
+  int unsigned copy_beat_q;
+  logic copy_take;
+
+  assign copy_take = snap_valid_i && snap_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_q <= 1'b0;
+      copy_beat_q <= 0;
+      copy_valid_q <= '0;
+    end else if (copy_take) begin
+      copy_q <= 1'b1;
+      copy_beat_q <= 0;
+      for (int e = 0; e < NumCtx; e++) begin
+        copy_set_q[e] <= after_write[e];
+      end
+      copy_valid_q <= after_write_valid;
+    end else if (snap_beat_valid_o && snap_beat_ready_i) begin
+      copy_q <= (copy_beat_q != SnapBeats - 1);
+      copy_beat_q <= copy_beat_q + 1;
+    end
+  end
+
+  copy_ready_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snap_ready_o == (snap_room_i && !copy_q))
+  else $error("%m: copy_ready_rule");
+
+  copy_busy_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   snap_busy_o == copy_q && snap_beat_valid_o == copy_q)
+  else $error("%m: copy_busy_rule");
+
+  copy_last_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   copy_q |-> snap_beat_o.last == (copy_beat_q == SnapBeats - 1))
+  else $error("%m: copy_last_beat");
+
+  for (genvar b = 0; b < StatesPerBeat; b++) begin : g_copy
+    copy_byte :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     copy_q && copy_valid_q[StatesPerBeat*copy_beat_q+b] |->
+                     snap_beat_o.data[8*b+:8] == {1'b0, copy_set_q[StatesPerBeat*copy_beat_q+b]})
+    else $error("%m: copy_byte");
   end
 
   // every read port returns the last value written to its context in the active bank

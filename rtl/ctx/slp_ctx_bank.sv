@@ -12,13 +12,13 @@ module slp_ctx_bank
     input  logic        [InitStatesPerCycle-1:0][StateW-1:0] group_states_i,
     input  logic                                             load_i,
     input  logic        [            NumCtx-1:0][StateW-1:0] load_states_i,
-    output logic        [            NumCtx-1:0][StateW-1:0] states_o,
-    output logic        [            NumCtx-1:0][StateW-1:0] next_o
+    output logic        [            NumCtx-1:0][StateW-1:0] states_o
 );
 
   `include "slp_assert.svh"
 
   logic [NumCtx-1:0][StateW-1:0] states_q;
+  logic [NumCtx-1:0][StateW-1:0] states_d;
 
   // per-entry write select, a whole-bank load overrides every write
   for (genvar e = 0; e < NumCtx; e++) begin : g_entry
@@ -26,22 +26,22 @@ module slp_ctx_bank
     localparam int unsigned Lane = e % InitStatesPerCycle;
 
     always_comb begin
-      next_o[e] = states_q[e];
+      states_d[e] = states_q[e];
       if (load_i) begin
-        next_o[e] = load_states_i[e];
+        states_d[e] = load_states_i[e];
       end else if (wr_i[1].valid && (wr_i[1].addr == CtxW'(e))) begin
-        next_o[e] = wr_i[1].state;
+        states_d[e] = wr_i[1].state;
       end else if (wr_i[0].valid && (wr_i[0].addr == CtxW'(e))) begin
-        next_o[e] = wr_i[0].state;
+        states_d[e] = wr_i[0].state;
       end else if (group_valid_i && (group_i == GroupW'(Group))) begin
-        next_o[e] = group_states_i[Lane];
+        states_d[e] = group_states_i[Lane];
       end
     end
   end
 
   // state storage is data only, so it is not reset
   always_ff @(posedge clk_i) begin
-    states_q <= next_o;
+    states_q <= states_d;
   end
 
   assign states_o = states_q;

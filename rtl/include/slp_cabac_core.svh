@@ -28,6 +28,10 @@
   logic [3:0][StateW-1:0] ctx_state;
   slp_ctx_wr_t [1:0] ctx_wr;
   logic snapshot;
+  logic snap_valid;
+  slp_snap_e snap_kind;
+  logic snap_ready;
+  logic snap_busy;
 
   // memory streams
   slp_rd_beat_t in_beat;
@@ -109,7 +113,10 @@
       .ctx_rd_i       (ctx_rd),
       .ctx_state_o    (ctx_state),
       .ctx_wr_i       (ctx_wr),
-      .snapshot_i     (snapshot),
+      .snap_valid_i   (snap_valid),
+      .snap_kind_i    (snap_kind),
+      .snap_ready_o   (snap_ready),
+      .snap_busy_o    (snap_busy),
       .in_beat_o      (in_beat),
       .in_valid_o     (in_valid),
       .in_ready_i     (in_ready),
@@ -136,3 +143,7 @@
   );
 
   assign units_idle = bits_idle && arith_idle && avc_idle && hevc_idle;
+
+  // held off until the syntax port offers snapshots with a handshake
+  assign snap_valid = 1'b0;
+  assign snap_kind = SnapWpp;

@@ -72,7 +72,12 @@ module slp_job
     output logic init_valid_o,
     input logic init_ready_i,
     input slp_idle_e idle_state_i,
-    output logic idle_reserve_o,
+    input logic snap_take_i,
+    input slp_snap_e snap_kind_i,
+    input slp_snap_beat_t snap_beat_i,
+    input logic snap_beat_valid_i,
+    output logic snap_beat_ready_o,
+    output logic snap_room_o,
     output slp_rd_beat_t in_beat_o,
     output logic in_valid_o,
     input logic in_ready_i,
@@ -152,6 +157,9 @@ module slp_job
   logic rec_overflow;
   logic [JobRing-1:0] wr_pending;
   slp_bus_err_t bus_err;
+  logic snap_pending;
+  logic saved_read_ok;
+  logic [SnapKinds-1:0] save_hit;
 
   // next job
   logic fetch_busy;
@@ -178,6 +186,7 @@ module slp_job
   logic [SlotW-1:0] cancel_slot;
   logic in_drop;
   logic run_end;
+  logic [SlotW-1:0] run_slot;
   slp_rd_beat_t in_beat;
   logic in_valid;
   logic in_ready;
@@ -325,7 +334,7 @@ module slp_job
       .init_beat_o     (init_beat_o),
       .init_valid_o    (init_valid_o),
       .init_ready_i    (init_ready_i),
-      .idle_reserve_o  (idle_reserve_o),
+      .saved_read_ok_i (saved_read_ok),
       .bus_err_i       (bus_err),
       .timeout_i       (timeout),
       .timeout_slot_i  (timeout_slot),
@@ -366,6 +375,9 @@ module slp_job
       .job_active_o    (job_active_o),
       .job_end_i       (job_end_i),
       .run_end_o       (run_end),
+      .run_slot_o      (run_slot),
+      .snap_take_i     (snap_take_i),
+      .snap_kind_i     (snap_kind_i),
       .err_o           (err_o),
       .err_valid_i     (err_valid_i),
       .err_code_i      (err_code_i),
@@ -469,7 +481,22 @@ module slp_job
     wr_cmd[WrSlice] = out_cmd;
     wr_cmd_valid[WrCmpl] = cmpl_cmd_valid;
     wr_cmd[WrCmpl] = cmpl_cmd;
+    wr_cmd_valid[WrSnap] = snap_take_i;
+    wr_cmd[WrSnap] = '{
+        addr: job_cfg_o.save_addr[snap_kind_i],
+        len: LenW'(SnapBytes),
+        slot: run_slot
+    };
   end
+
+  // A saved set is read once no snapshot write is buffered or unanswered and the running job
+  // can't write the set any more. Sets are 512-byte aligned, so equal addresses are the only
+  // overlap.
+  for (genvar k = 0; k < SnapKinds; k++) begin : g_save_hit
+    assign save_hit[k] = job_cfg_o.save_en[k] && (job_cfg_o.save_addr[k] == nx_cfg.init_addr);
+  end
+
+  assign saved_read_ok = !snap_pending && !(job_active_o && (save_hit != '0));
 
   assign out_cmd_ready = Encoder ? wr_cmd_ready[WrSlice] : wr_cmd_ready[WrRecord];
 
@@ -515,11 +542,6 @@ module slp_job
       (rec_valid_i && !rec_ready_o));
 
   // The bus side keeps the pin reset, so a soft reset never abandons a transaction.
-  // the saved-set stream is not yet wired to the context store
-  logic unused_snap_ready;
-  logic unused_snap_room;
-  logic unused_snap_pending;
-
   slp_axi u_axi (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -582,11 +604,11 @@ module slp_job
       .cmpl_i          (cmpl),
       .cmpl_valid_i    (cmpl_valid),
       .cmpl_ready_o    (cmpl_ready),
-      .snap_beat_i     ('0),
-      .snap_valid_i    (1'b0),
-      .snap_ready_o    (unused_snap_ready),
-      .snap_room_o     (unused_snap_room),
-      .snap_pending_o  (unused_snap_pending),
+      .snap_beat_i     (snap_beat_i),
+      .snap_valid_i    (snap_beat_valid_i),
+      .snap_ready_o    (snap_beat_ready_o),
+      .snap_room_o     (snap_room_o),
+      .snap_pending_o  (snap_pending),
       .cmpl_done_o     (cmpl_done),
       .cmpl_err_o      (cmpl_err),
       .rec_bytes_o     (rec_bytes),
@@ -596,8 +618,9 @@ module slp_job
   );
 
   `SLP_ASSERT(init_not_at_swap, init_start_o |-> !job_start_o)
-  `SLP_ASSERT(start_needs_bank, job_start_o && !job_cfg_o.init_saved |-> $past
-                                (idle_state_i == IdleTable))
+  `SLP_ASSERT(start_needs_bank, job_start_o |-> $past(idle_state_i == IdleTable))
+  `SLP_ASSERT(snap_cmd_taken, snap_take_i |-> wr_cmd_ready[WrSnap])
+  `SLP_ASSERT(snap_while_running, snap_take_i |-> job_active_o && job_cfg_o.save_en[snap_kind_i])
   // a drain, an abort or the job's end may withdraw a beat
   `SLP_ASSERT(in_hold, in_valid_o && !in_ready_i |=> in_valid_o || drain || err_valid_i || run_end)
   `SLP_ASSERT(in_stable, in_valid_o && !in_ready_i |=> $stable(in_beat_o)

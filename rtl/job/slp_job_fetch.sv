@@ -41,7 +41,7 @@ module slp_job_fetch
     output slp_rd_beat_t init_beat_o,
     output logic init_valid_o,
     input logic init_ready_i,
-    output logic idle_reserve_o,
+    input logic saved_read_ok_i,
     input slp_bus_err_t bus_err_i,
     input logic timeout_i,
     input logic [SlotW-1:0] timeout_slot_i,
@@ -88,7 +88,7 @@ module slp_job_fetch
   logic in_issued_q;
   logic init_pend_q;
   logic init_data_pend_q;
-  logic reserve_q;
+  logic init_offered_q;
   logic [AddrW-1:0] init_addr_q;
   logic tbl_load_q;
 
@@ -106,6 +106,7 @@ module slp_job_fetch
   slp_err_e nx_event_code;
   logic [InitIndexW-1:0] init_index;
   slp_err_e check_err;
+  logic align_bad;
 
   logic unused_fields;
 
@@ -132,11 +133,24 @@ module slp_job_fetch
         end
       end
       2'd1: begin
-        beat_bad = (word[0][3:0] != '0) || (word[1][31:AddrW-32] != '0) || (word[2][3:0] != '0) ||
-            (word[3] != '0);
+        beat_bad = (word[0][3:0] != '0) || (word[1][31:AddrW-32] != '0) || (word[2][3:0] != '0);
       end
-      default: beat_bad = (desc_beat_i.data != '0);
+      2'd2: begin
+        beat_bad = (word[0][31:AddrW-32] != '0) || (word[2][31:AddrW-32] != '0);
+      end
+      default: begin
+        beat_bad = (word[0][31:AddrW-32] != '0) || (word[1][31:SnapKinds] != '0) ||
+            (word[2] != '0) || (word[3] != '0);
+      end
     endcase
+  end
+
+  // address alignment, once the whole descriptor is in
+  always_comb begin
+    align_bad = cfg_q.init_saved && (cfg_q.init_addr[SavedAlignBits-1:0] != '0);
+    for (int k = 0; k < SnapKinds; k++) begin
+      align_bad = align_bad || (cfg_q.save_en[k] && (cfg_q.save_addr[k][SavedAlignBits-1:0] != '0));
+    end
   end
 
   // next job state
@@ -166,7 +180,7 @@ module slp_job_fetch
   always_comb begin
     if (read_err_q) begin
       check_err = ErrAxiRead;
-    end else if (bad_q) begin
+    end else if (bad_q || align_bad) begin
       check_err = ErrDesc;
     end else if (!tables_valid_i) begin
       check_err = ErrTablesInvalid;
@@ -190,7 +204,7 @@ module slp_job_fetch
       in_issued_q <= 1'b0;
       init_pend_q <= 1'b0;
       init_data_pend_q <= 1'b0;
-      reserve_q <= 1'b0;
+      init_offered_q <= 1'b0;
       init_addr_q <= '0;
     end else begin
       case (nx_state_q)
@@ -231,7 +245,17 @@ module slp_job_fetch
             end
             if (beat_idx_q == 2'd1) begin
               cfg_q.record_addr <= {word[1][AddrW-33:0], word[0]};
-              cfg_q.record_len  <= word[2];
+              cfg_q.record_len <= word[2];
+              cfg_q.init_addr[31:0] <= word[3];
+            end
+            if (beat_idx_q == 2'd2) begin
+              cfg_q.init_addr[AddrW-1:32] <= word[0][AddrW-33:0];
+              cfg_q.save_addr[SnapWpp] <= {word[2][AddrW-33:0], word[1]};
+              cfg_q.save_addr[SnapDep][31:0] <= word[3];
+            end
+            if (beat_idx_q == 2'd3) begin
+              cfg_q.save_addr[SnapDep][AddrW-1:32] <= word[0][AddrW-33:0];
+              cfg_q.save_en <= word[1][SnapKinds-1:0];
             end
             if (desc_beat_i.last) begin
               nx_state_q  <= NxCheck;
@@ -246,10 +270,10 @@ module slp_job_fetch
           end else begin
             nx_state_q <= NxPrep;
             in_pend_q <= 1'b1;
-            init_pend_q <= !cfg_q.init_saved;
-            init_data_pend_q <= !cfg_q.init_saved;
-            reserve_q <= !cfg_q.init_saved;
-            init_addr_q <= table_base_i + AddrW'({init_index + InitIndexW'(2), 9'b0});
+            init_pend_q <= 1'b1;
+            init_data_pend_q <= 1'b1;
+            init_addr_q <= cfg_q.init_saved ? cfg_q.init_addr :
+                table_base_i + AddrW'({init_index + InitIndexW'(2), 9'b0});
           end
         end
         NxPrep: begin
@@ -263,6 +287,7 @@ module slp_job_fetch
           if (init_accept) begin
             init_pend_q <= 1'b0;
           end
+          init_offered_q <= tab_cmd_valid_o && !init_accept && (tbl_state_q == TblIdle);
           if (init_take && tab_beat_i.last) begin
             init_data_pend_q <= 1'b0;
           end
@@ -274,7 +299,6 @@ module slp_job_fetch
         NxReady: begin
           if (nx_take_i) begin
             nx_state_q <= NxEmpty;
-            reserve_q <= 1'b0;
             slot_q <= SlotNone;
           end else if (nx_event && (err_q == ErrNone)) begin
             err_q <= nx_event_code;
@@ -298,7 +322,6 @@ module slp_job_fetch
   assign init_start_o = init_accept;
   assign init_beat_o = tab_beat_i;
   assign init_valid_o = route_init && tab_valid_i;
-  assign idle_reserve_o = reserve_q;
 
   assign nx_valid_o = (nx_state_q == NxReady);
   assign nx_cfg_o = cfg_q;
@@ -354,7 +377,10 @@ module slp_job_fetch
       tab_cmd_valid_o = !drain_i;
       tab_cmd_o = '{addr: table_base_i, len: TableLoadBytes, slot: SlotNone};
     end else begin
-      tab_cmd_valid_o = init_pend_q && (nx_state_q == NxPrep) && !drain_i;
+      // A saved set is read only once no snapshot write can still change it. The offer then
+      // stays until taken, even if a snapshot to another address starts meanwhile.
+      tab_cmd_valid_o = init_pend_q && (nx_state_q == NxPrep) && !drain_i &&
+          (!cfg_q.init_saved || saved_read_ok_i || init_offered_q);
       tab_cmd_o = '{addr: init_addr_q, len: LenW'(InitBlockBytes), slot: slot_q};
     end
   end
@@ -369,8 +395,11 @@ module slp_job_fetch
               desc_cmd_valid_o && !desc_cmd_ready_i && !drain_i |=> desc_cmd_valid_o || drain_i)
   `SLP_ASSERT(in_cmd_hold,
               in_cmd_valid_o && !in_cmd_ready_i && !drain_i |=> in_cmd_valid_o || drain_i)
+  // the soft reset drain may withdraw an initial-state beat, the context store is reset next
+  `SLP_ASSERT(init_beat_hold, init_valid_o && !init_ready_i && !drain_i |=> init_valid_o || drain_i)
+  `SLP_ASSERT(init_beat_stable, init_valid_o && !init_ready_i && !drain_i |=> $stable(init_beat_o)
+                                || drain_i)
   `SLP_ASSERT(tab_cmd_hold,
               tab_cmd_valid_o && !tab_cmd_ready_i && !drain_i |=> tab_cmd_valid_o || drain_i)
-  `SLP_ASSERT(reserve_for_table_jobs, idle_reserve_o |-> !cfg_q.init_saved)
 
 endmodule

@@ -29,6 +29,9 @@ module slp_job_seq
     output logic job_active_o,
     input logic job_end_i,
     output logic run_end_o,
+    output logic [SlotW-1:0] run_slot_o,
+    input logic snap_take_i,
+    input slp_snap_e snap_kind_i,
     output slp_err_ev_t err_o,
     input logic err_valid_i,
     input slp_err_e err_code_i,
@@ -76,6 +79,8 @@ module slp_job_seq
     logic [31:0] err_pos;
     logic not_run;
     logic overflow;
+    logic [SnapKinds-1:0] saved;
+    logic save_bad;
     slp_job_stats_t stats;
     logic [31:0] cycles;
   } entry_t;
@@ -98,8 +103,9 @@ module slp_job_seq
   logic out_last_seen_q;
   logic cancel_done_q;
   logic out_cmd_pend_q;
+  logic [SnapKinds-1:0] run_saved_q;
+  logic run_save_bad_q;
   slp_err_e start_err_q;
-  logic prev_not_run_q;
   logic offer_q;
   logic head_ready;
 
@@ -124,7 +130,6 @@ module slp_job_seq
 
   logic ring_full;
   logic gate;
-  logic snap_bad;
   logic bank_ok;
   slp_err_e fail_code;
   logic retire;
@@ -141,10 +146,6 @@ module slp_job_seq
   entry_t [QueueDepth-1:0] cq_merged;
 
   // bus events by slot
-  logic unused_stream;
-
-  assign unused_stream = ^bus_err_i.stream;
-
   function automatic slp_err_e slot_event(
       input logic [SlotW-1:0] slot, input logic bus_err, input logic bus_write,
       input logic [SlotW-1:0] bus_slot, input logic timeout, input logic [SlotW-1:0] timeout_slot);
@@ -166,22 +167,39 @@ module slp_job_seq
     return result;
   endfunction
 
+  // The error report names the stream but not the kind of a saved set, so a failed or timed-out
+  // snapshot write clears the written flags of both kinds.
+  function automatic logic save_event(input logic [SlotW-1:0] slot, input slp_bus_err_t bus_err,
+                                      input logic timeout, input logic [SlotW-1:0] timeout_slot);
+    return (bus_err.valid && bus_err.write && (bus_err.stream == 2'(WrSnap)) &&
+            (bus_err.slot == slot)) || (timeout && (timeout_slot == slot));
+  endfunction
+
+  logic run_save_event;
+  logic [SnapKinds-1:0] run_saved_d;
+
+  assign run_save_event = save_event(run_slot_q, bus_err_i, timeout_i, timeout_slot_i);
+
+  always_comb begin
+    run_saved_d = run_saved_q;
+    if (snap_take_i) begin
+      run_saved_d[snap_kind_i] = 1'b1;
+    end
+  end
+
   logic hang_end_q;
 
   // head of the ring
   assign ring_full = ((cmpl_head_q - cmpl_tail_i) == RingPtrW'(JobRing));
   assign gate = !drain_i && !hold_q && !run_valid_q && !cls_valid_q &&
       (cq_count_q < 2'(QueueDepth)) && !ring_full && !out_cmd_pend_q && nx_valid_i && eng_idle_i;
-  assign snap_bad = nx_cfg_i.init_saved && ((idle_state_i != IdleSnapshot) || prev_not_run_q);
-  assign bank_ok = nx_cfg_i.init_saved || (idle_state_i == IdleTable);
+  assign bank_ok = (idle_state_i == IdleTable);
 
   always_comb begin
     if (nx_err_i != ErrNone) begin
       fail_code = nx_err_i;
     end else if (!tables_valid_i) begin
       fail_code = ErrTablesInvalid;
-    end else if (snap_bad) begin
-      fail_code = ErrSnapshotInvalid;
     end else begin
       fail_code = ErrNone;
     end
@@ -219,8 +237,9 @@ module slp_job_seq
       out_last_seen_q <= 1'b0;
       cancel_done_q <= 1'b0;
       out_cmd_pend_q <= 1'b0;
+      run_saved_q <= '0;
+      run_save_bad_q <= 1'b0;
       start_err_q <= ErrNone;
-      prev_not_run_q <= 1'b0;
       offer_q <= 1'b0;
       cancel_q <= 1'b0;
       cancel_slot_q <= SlotNone;
@@ -242,10 +261,11 @@ module slp_job_seq
         out_last_seen_q <= 1'b0;
         cancel_done_q <= 1'b0;
         out_cmd_pend_q <= 1'b1;
+        run_saved_q <= '0;
+        run_save_bad_q <= 1'b0;
         start_err_q <= (nx_err_i != ErrNone) ? nx_err_i : slot_event(
             nx_slot_i, bus_err_i.valid, bus_err_i.write, bus_err_i.slot, timeout_i, timeout_slot_i
         );
-        prev_not_run_q <= 1'b0;
       end else if (run_valid_q) begin
         start_err_q <= ErrNone;
         if (run_cycles_q != '1) begin
@@ -253,6 +273,8 @@ module slp_job_seq
         end
         overflow_seen_q <= overflow_seen_q || (overflow_i && !start_q);
         out_last_seen_q <= out_last_seen_q || out_last_i;
+        run_saved_q <= run_saved_d;
+        run_save_bad_q <= run_save_bad_q || run_save_event;
         // slp_err still shows the previous job's error in the start cycle
         if (err_valid_i && !start_q && !cancel_done_q) begin
           cancel_done_q <= 1'b1;
@@ -264,7 +286,6 @@ module slp_job_seq
         end
       end
       if (retire) begin
-        prev_not_run_q <= 1'b1;
         if (nx_input_i) begin
           cancel_q <= 1'b1;
           cancel_slot_q <= nx_slot_i;
@@ -277,6 +298,7 @@ module slp_job_seq
   assign job_start_o = start_q;
   assign job_active_o = run_valid_q;
   assign run_end_o = run_end;
+  assign run_slot_o = run_slot_q;
   assign job_cfg_o = run_cfg_q;
   assign in_cancel_o = cancel_q;
   assign cancel_slot_o = cancel_slot_q;
@@ -320,6 +342,8 @@ module slp_job_seq
       slot_event(
         cls_q.slot, bus_err_i.valid, bus_err_i.write, bus_err_i.slot, timeout_i, timeout_slot_i)
     );
+    cls_merged.save_bad = cls_q.save_bad ||
+        save_event(cls_q.slot, bus_err_i, timeout_i, timeout_slot_i);
     push_entry = cls_merged;
     if ((push_entry.code == ErrNone) && push_entry.overflow) begin
       push_entry.code = ErrStreamOverflow;
@@ -348,6 +372,8 @@ module slp_job_seq
             err_pos: '0,
             not_run: 1'b0,
             overflow: overflow_seen_q || overflow_i,
+            saved: run_saved_d,
+            save_bad: run_save_bad_q || run_save_event,
             stats: stats_i,
             cycles: (run_cycles_q == '1) ? run_cycles_q : run_cycles_q + 1'b1
         };
@@ -361,6 +387,8 @@ module slp_job_seq
             err_pos: '0,
             not_run: 1'b1,
             overflow: 1'b0,
+            saved: '0,
+            save_bad: 1'b0,
             stats: '0,
             cycles: '0
         };
@@ -386,6 +414,8 @@ module slp_job_seq
         slot_event(
           cq_q[i].slot, bus_err_i.valid, bus_err_i.write, bus_err_i.slot, timeout_i, timeout_slot_i)
       );
+      cq_merged[i].save_bad = cq_q[i].save_bad ||
+          save_event(cq_q[i].slot, bus_err_i, timeout_i, timeout_slot_i);
     end
   end
 
@@ -448,7 +478,12 @@ module slp_job_seq
                 err_pos: cq_merged[0].err_pos,
                 flags:
                 8'(
-                {cq_merged[0].not_run, cq_merged[0].overflow, cq_merged[0].code != ErrNone}
+                {
+                  cq_merged[0].saved & {SnapKinds{!cq_merged[0].save_bad}},
+                  cq_merged[0].not_run,
+                  cq_merged[0].overflow,
+                  cq_merged[0].code != ErrNone
+                }
                 ),
                 code: cq_merged[0].code,
                 tag: cq_merged[0].tag
@@ -500,6 +535,7 @@ module slp_job_seq
   assign cmpl_err_o = hold_q;
   assign cmpl_err_slot_o = hold_slot_q;
 
+  `SLP_COVER(cmpl_ring_full_waiting, ring_full && cls_valid_q)
   `SLP_ASSERT(begin_on_head, begin_i |-> head_valid_o)
   `SLP_ASSERT(offer_holds_job, offer_q |-> nx_valid_i && !run_valid_q)
   `SLP_ASSERT(end_while_running, job_end_i && !bus_hang_i |-> run_valid_q)

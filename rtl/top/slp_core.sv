@@ -72,7 +72,10 @@ module slp_core
     input slp_ctx_rd_t [3:0] ctx_rd_i,
     output logic [3:0][StateW-1:0] ctx_state_o,
     input slp_ctx_wr_t [1:0] ctx_wr_i,
-    input logic snapshot_i,
+    input logic snap_valid_i,
+    input slp_snap_e snap_kind_i,
+    output logic snap_ready_o,
+    output logic snap_busy_o,
     output slp_rd_beat_t in_beat_o,
     output logic in_valid_o,
     input logic in_ready_i,
@@ -122,7 +125,12 @@ module slp_core
   logic init_valid;
   logic init_ready;
   slp_idle_e idle_state;
-  logic idle_reserve;
+  logic snap_ready;
+  logic snap_busy;
+  logic snap_room;
+  slp_snap_beat_t snap_beat;
+  logic snap_beat_valid;
+  logic snap_beat_ready;
 
   // resets
   slp_rst_sync u_pin_rst (
@@ -146,95 +154,100 @@ module slp_core
   slp_job #(
       .Encoder(Encoder)
   ) u_job (
-      .clk_i           (clk_i),
-      .rst_ni          (pin_rst_n),
-      .eng_rst_ni      (eng_rst_n),
-      .psel_i          (psel_i),
-      .penable_i       (penable_i),
-      .pwrite_i        (pwrite_i),
-      .paddr_i         (paddr_i),
-      .pwdata_i        (pwdata_i),
-      .pstrb_i         (pstrb_i),
-      .pprot_i         (pprot_i),
-      .pready_o        (pready_o),
-      .prdata_o        (prdata_o),
-      .pslverr_o       (pslverr_o),
-      .axi_awid_o      (axi_awid_o),
-      .axi_awaddr_o    (axi_awaddr_o),
-      .axi_awlen_o     (axi_awlen_o),
-      .axi_awsize_o    (axi_awsize_o),
-      .axi_awburst_o   (axi_awburst_o),
-      .axi_awcache_o   (axi_awcache_o),
-      .axi_awprot_o    (axi_awprot_o),
-      .axi_awvalid_o   (axi_awvalid_o),
-      .axi_awready_i   (axi_awready_i),
-      .axi_wdata_o     (axi_wdata_o),
-      .axi_wstrb_o     (axi_wstrb_o),
-      .axi_wlast_o     (axi_wlast_o),
-      .axi_wvalid_o    (axi_wvalid_o),
-      .axi_wready_i    (axi_wready_i),
-      .axi_bid_i       (axi_bid_i),
-      .axi_bresp_i     (axi_bresp_i),
-      .axi_bvalid_i    (axi_bvalid_i),
-      .axi_bready_o    (axi_bready_o),
-      .axi_arid_o      (axi_arid_o),
-      .axi_araddr_o    (axi_araddr_o),
-      .axi_arlen_o     (axi_arlen_o),
-      .axi_arsize_o    (axi_arsize_o),
-      .axi_arburst_o   (axi_arburst_o),
-      .axi_arcache_o   (axi_arcache_o),
-      .axi_arprot_o    (axi_arprot_o),
-      .axi_arvalid_o   (axi_arvalid_o),
-      .axi_arready_i   (axi_arready_i),
-      .axi_rid_i       (axi_rid_i),
-      .axi_rdata_i     (axi_rdata_i),
-      .axi_rresp_i     (axi_rresp_i),
-      .axi_rlast_i     (axi_rlast_i),
-      .axi_rvalid_i    (axi_rvalid_i),
-      .axi_rready_o    (axi_rready_o),
-      .irq_o           (irq_o),
-      .eng_rst_req_o   (eng_rst_req),
-      .drain_o         (drain),
-      .port_idle_i     (port_idle_i),
-      .head_valid_o    (head_valid_o),
-      .head_tag_o      (head_tag_o),
-      .begin_i         (begin_i),
-      .job_start_o     (job_start_o),
-      .job_cfg_o       (job_cfg_o),
-      .job_active_o    (job_active_o),
-      .job_end_i       (job_end_i),
-      .eng_idle_i      (eng_idle),
-      .tbl_load_o      (tbl_load_o),
-      .tbl_beat_o      (tbl_beat_o),
-      .tbl_valid_o     (tbl_valid_o),
-      .tbl_ready_i     (tbl_ready_i),
-      .tables_valid_i  (tables_valid_i),
-      .tbl_busy_i      (tbl_busy_i),
-      .init_start_o    (init_start),
-      .init_beat_o     (init_beat),
-      .init_valid_o    (init_valid),
-      .init_ready_i    (init_ready),
-      .idle_state_i    (idle_state),
-      .idle_reserve_o  (idle_reserve),
-      .in_beat_o       (in_beat_o),
-      .in_valid_o      (in_valid_o),
-      .in_ready_i      (in_ready_i),
-      .rec_beat_i      (rec_beat_i),
-      .rec_valid_i     (rec_valid_i),
-      .rec_ready_o     (rec_ready_o),
-      .sout_beat_i     (sout_beat_i),
-      .sout_valid_i    (sout_valid_i),
-      .sout_ready_o    (sout_ready_o),
-      .overflow_i      (overflow_i),
-      .err_o           (err_ev[ErrSrcJob]),
-      .err_valid_i     (err_valid),
-      .err_code_i      (err_code),
-      .err_pos_i       (err_pos),
-      .stats_i         (stats),
-      .wdog_base_o     (wdog_base),
-      .wdog_per_byte_o (wdog_per_byte),
-      .wdog_per_block_o(wdog_per_block),
-      .wait_mem_o      (wait_mem_o)
+      .clk_i            (clk_i),
+      .rst_ni           (pin_rst_n),
+      .eng_rst_ni       (eng_rst_n),
+      .psel_i           (psel_i),
+      .penable_i        (penable_i),
+      .pwrite_i         (pwrite_i),
+      .paddr_i          (paddr_i),
+      .pwdata_i         (pwdata_i),
+      .pstrb_i          (pstrb_i),
+      .pprot_i          (pprot_i),
+      .pready_o         (pready_o),
+      .prdata_o         (prdata_o),
+      .pslverr_o        (pslverr_o),
+      .axi_awid_o       (axi_awid_o),
+      .axi_awaddr_o     (axi_awaddr_o),
+      .axi_awlen_o      (axi_awlen_o),
+      .axi_awsize_o     (axi_awsize_o),
+      .axi_awburst_o    (axi_awburst_o),
+      .axi_awcache_o    (axi_awcache_o),
+      .axi_awprot_o     (axi_awprot_o),
+      .axi_awvalid_o    (axi_awvalid_o),
+      .axi_awready_i    (axi_awready_i),
+      .axi_wdata_o      (axi_wdata_o),
+      .axi_wstrb_o      (axi_wstrb_o),
+      .axi_wlast_o      (axi_wlast_o),
+      .axi_wvalid_o     (axi_wvalid_o),
+      .axi_wready_i     (axi_wready_i),
+      .axi_bid_i        (axi_bid_i),
+      .axi_bresp_i      (axi_bresp_i),
+      .axi_bvalid_i     (axi_bvalid_i),
+      .axi_bready_o     (axi_bready_o),
+      .axi_arid_o       (axi_arid_o),
+      .axi_araddr_o     (axi_araddr_o),
+      .axi_arlen_o      (axi_arlen_o),
+      .axi_arsize_o     (axi_arsize_o),
+      .axi_arburst_o    (axi_arburst_o),
+      .axi_arcache_o    (axi_arcache_o),
+      .axi_arprot_o     (axi_arprot_o),
+      .axi_arvalid_o    (axi_arvalid_o),
+      .axi_arready_i    (axi_arready_i),
+      .axi_rid_i        (axi_rid_i),
+      .axi_rdata_i      (axi_rdata_i),
+      .axi_rresp_i      (axi_rresp_i),
+      .axi_rlast_i      (axi_rlast_i),
+      .axi_rvalid_i     (axi_rvalid_i),
+      .axi_rready_o     (axi_rready_o),
+      .irq_o            (irq_o),
+      .eng_rst_req_o    (eng_rst_req),
+      .drain_o          (drain),
+      .port_idle_i      (port_idle_i),
+      .head_valid_o     (head_valid_o),
+      .head_tag_o       (head_tag_o),
+      .begin_i          (begin_i),
+      .job_start_o      (job_start_o),
+      .job_cfg_o        (job_cfg_o),
+      .job_active_o     (job_active_o),
+      .job_end_i        (job_end_i),
+      .eng_idle_i       (eng_idle),
+      .tbl_load_o       (tbl_load_o),
+      .tbl_beat_o       (tbl_beat_o),
+      .tbl_valid_o      (tbl_valid_o),
+      .tbl_ready_i      (tbl_ready_i),
+      .tables_valid_i   (tables_valid_i),
+      .tbl_busy_i       (tbl_busy_i),
+      .init_start_o     (init_start),
+      .init_beat_o      (init_beat),
+      .init_valid_o     (init_valid),
+      .init_ready_i     (init_ready),
+      .idle_state_i     (idle_state),
+      .snap_take_i      (snap_valid_i && snap_ready),
+      .snap_kind_i      (snap_kind_i),
+      .snap_beat_i      (snap_beat),
+      .snap_beat_valid_i(snap_beat_valid),
+      .snap_beat_ready_o(snap_beat_ready),
+      .snap_room_o      (snap_room),
+      .in_beat_o        (in_beat_o),
+      .in_valid_o       (in_valid_o),
+      .in_ready_i       (in_ready_i),
+      .rec_beat_i       (rec_beat_i),
+      .rec_valid_i      (rec_valid_i),
+      .rec_ready_o      (rec_ready_o),
+      .sout_beat_i      (sout_beat_i),
+      .sout_valid_i     (sout_valid_i),
+      .sout_ready_o     (sout_ready_o),
+      .overflow_i       (overflow_i),
+      .err_o            (err_ev[ErrSrcJob]),
+      .err_valid_i      (err_valid),
+      .err_code_i       (err_code),
+      .err_pos_i        (err_pos),
+      .stats_i          (stats),
+      .wdog_base_o      (wdog_base),
+      .wdog_per_byte_o  (wdog_per_byte),
+      .wdog_per_block_o (wdog_per_block),
+      .wait_mem_o       (wait_mem_o)
   );
 
   assign err_ev[ErrSrcN-1:ErrSrcBits] = unit_err_i;
@@ -260,21 +273,28 @@ module slp_core
   );
 
   slp_ctx u_ctx (
-      .clk_i         (clk_i),
-      .rst_ni        (eng_rst_n),
-      .swap_i        (job_start_o),
-      .rd_i          (ctx_rd_i),
-      .rd_state_o    (ctx_state_o),
-      .wr_i          (ctx_wr_i),
-      .init_start_i  (init_start),
-      .init_beat_i   (init_beat),
-      .init_valid_i  (init_valid),
-      .init_ready_o  (init_ready),
-      .snapshot_i    (snapshot_i),
-      .idle_reserve_i(idle_reserve),
-      .invalidate_i  (abort),
-      .idle_state_o  (idle_state)
+      .clk_i            (clk_i),
+      .rst_ni           (eng_rst_n),
+      .swap_i           (job_start_o),
+      .rd_i             (ctx_rd_i),
+      .rd_state_o       (ctx_state_o),
+      .wr_i             (ctx_wr_i),
+      .init_start_i     (init_start),
+      .init_beat_i      (init_beat),
+      .init_valid_i     (init_valid),
+      .init_ready_o     (init_ready),
+      .idle_state_o     (idle_state),
+      .snap_valid_i     (snap_valid_i),
+      .snap_ready_o     (snap_ready),
+      .snap_busy_o      (snap_busy),
+      .snap_room_i      (snap_room),
+      .snap_beat_o      (snap_beat),
+      .snap_beat_valid_o(snap_beat_valid),
+      .snap_beat_ready_i(snap_beat_ready)
   );
+
+  assign snap_ready_o = snap_ready;
+  assign snap_busy_o  = snap_busy;
 
   slp_nbr u_nbr (
       .clk_i      (clk_i),
@@ -294,7 +314,8 @@ module slp_core
   assign abort_o = abort;
   assign flush_o = abort || drain;
 
-  assign eng_idle = units_idle_i && nbr_idle;
+  // a copy reads the active bank, so the next job can't swap it in before the copy ends
+  assign eng_idle = units_idle_i && nbr_idle && !snap_busy;
   assign eng_idle_o = eng_idle;
 
   assign stats.regular_bins = regular_bins_i;
@@ -305,5 +326,9 @@ module slp_core
   assign stats.record_bytes = '0;
 
   `SLP_ASSERT_KNOWN(irq_known, irq_o)
+
+  // the next job's initial states load while the current job runs
+  `SLP_COVER(init_during_job, job_active_o && init_start)
+  `SLP_COVER(init_beat_during_job, job_active_o && init_valid && init_ready)
 
 endmodule

@@ -17,26 +17,33 @@ module tb_ctx;
   slp_rd_beat_t init_beat;
   logic init_valid;
   logic init_ready;
-  logic snapshot;
-  logic idle_reserve;
-  logic invalidate;
   slp_idle_e idle_state;
+  logic snap_valid;
+  logic snap_ready;
+  logic snap_busy;
+  logic snap_room;
+  slp_snap_beat_t snap_beat;
+  logic snap_beat_valid;
 
   slp_ctx dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .swap_i        (swap),
-      .rd_i          (rd),
-      .rd_state_o    (rd_state),
-      .wr_i          (wr),
-      .init_start_i  (init_start),
-      .init_beat_i   (init_beat),
-      .init_valid_i  (init_valid),
-      .init_ready_o  (init_ready),
-      .snapshot_i    (snapshot),
-      .idle_reserve_i(idle_reserve),
-      .invalidate_i  (invalidate),
-      .idle_state_o  (idle_state)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .swap_i           (swap),
+      .rd_i             (rd),
+      .rd_state_o       (rd_state),
+      .wr_i             (wr),
+      .init_start_i     (init_start),
+      .init_beat_i      (init_beat),
+      .init_valid_i     (init_valid),
+      .init_ready_o     (init_ready),
+      .idle_state_o     (idle_state),
+      .snap_valid_i     (snap_valid),
+      .snap_ready_o     (snap_ready),
+      .snap_busy_o      (snap_busy),
+      .snap_room_i      (snap_room),
+      .snap_beat_o      (snap_beat),
+      .snap_beat_valid_o(snap_beat_valid),
+      .snap_beat_ready_i(1'b1)
   );
 
   initial clk = 1'b0;
@@ -54,6 +61,13 @@ module tb_ctx;
   bit m_ready_block;
   bit beat_held;
 
+  // copy-out model: the set taken at the handshake and the next beat due
+  logic [StateW-1:0] m_copy[NumCtx];
+  bit m_copy_known[NumCtx];
+  bit m_copying;
+  int m_copy_beat;
+  bit snap_held;
+
   // current load image, one byte per state with bit 7 random
   logic [7:0] image[NumCtx];
   bit image_err[Beats];
@@ -61,10 +75,11 @@ module tb_ctx;
   int errors;
   int checks;
   int swaps_table;
-  int swaps_snap;
-  int snapshots;
-  int ignored_snapshots;
-  int invalidations;
+  int copies;
+  int copies_loading;
+  int copies_refused;
+  int copies_withdrawn;
+  int copy_resets;
   int loads;
   int err_loads;
   int resets;
@@ -95,6 +110,9 @@ module tb_ctx;
     m_finish_wait = 0;
     m_ready_block = 1'b0;
     beat_held = 1'b0;
+    m_copying = 1'b0;
+    m_copy_beat = 0;
+    snap_held = 1'b0;
   endtask
 
   task automatic new_image();
@@ -113,8 +131,8 @@ module tb_ctx;
     init_start = 1'b0;
     init_valid = 1'b0;
     init_beat = '0;
-    snapshot = 1'b0;
-    invalidate = 1'b0;
+    snap_valid = 1'b0;
+    snap_room = 1'b0;
   endtask
 
   function automatic slp_rd_beat_t make_beat(int b);
@@ -134,7 +152,6 @@ module tb_ctx;
   task automatic step(input int unsigned mode);
     bit do_swap;
     bit do_start;
-    bit do_snap;
     bit snap_taken;
     bit beat_taken;
     logic [StateW-1:0] next_active[NumCtx];
@@ -148,21 +165,26 @@ module tb_ctx;
       rd[k].valid = 1'($urandom);
       rd[k].addr  = pick_addr();
     end
+    // the port writes nothing and the job does not end while a copy runs
     for (int w = 0; w < 2; w++) begin
-      wr[w].valid = ($urandom_range(3) != 0);
+      wr[w].valid = !m_copying && ($urandom_range(3) != 0);
       wr[w].addr  = pick_addr();
       wr[w].state = StateW'($urandom);
     end
-    if ($urandom_range(63) == 0) begin
-      idle_reserve = ~idle_reserve;
-    end
-    do_swap = (m_state != IdleLoading) && ($urandom_range(mode == 1 ? 40 : 150) == 0);
+    do_swap = !m_copying && (m_state != IdleLoading) && ($urandom_range(mode == 1 ? 40 : 150) == 0);
     do_start = (m_state != IdleLoading) && ($urandom_range(mode == 2 ? 400 : 60) == 0);
-    do_snap = ($urandom_range(mode == 2 ? 10 : 50) == 0);
-    invalidate = ($urandom_range(mode == 2 ? 20 : 90) == 0);
     swap = do_swap;
     init_start = do_start;
-    snapshot = do_snap;
+
+    // snapshot requests are held until taken, except that an abort may withdraw one
+    if (snap_held && $urandom_range(40) == 0) begin
+      snap_held = 1'b0;
+      copies_withdrawn++;
+    end else if (!snap_held && !do_swap && $urandom_range(mode == 2 ? 6 : 40) == 0) begin
+      snap_held = 1'b1;
+    end
+    snap_valid = snap_held;
+    snap_room  = ($urandom_range(mode == 1 ? 1 : 4) != 0);
     if (do_start) begin
       new_image();
     end
@@ -194,6 +216,49 @@ module tb_ctx;
     beat_taken = init_valid && init_ready;
     beat_held  = init_valid && !init_ready;
 
+    // copy-out
+    if (snap_ready !== (snap_room && !m_copying)) begin
+      fail($sformatf(
+           "snap_ready %b with room %b and a copy %s",
+           snap_ready,
+           snap_room,
+           m_copying ? "running" : "idle"
+           ));
+    end
+    if (snap_busy !== m_copying || snap_beat_valid !== m_copying) begin
+      fail($sformatf(
+           "snap_busy %b, beat valid %b, copy %s",
+           snap_busy,
+           snap_beat_valid,
+           m_copying ? "running" : "idle"
+           ));
+    end
+    if (m_copying && snap_beat_valid) begin
+      if (snap_beat.last !== (m_copy_beat == SnapBeats - 1)) begin
+        fail($sformatf("last %b on copy beat %0d", snap_beat.last, m_copy_beat));
+      end
+      for (int i = 0; i < StatesPerBeat; i++) begin
+        int c;
+        c = StatesPerBeat * m_copy_beat + i;
+        if (m_copy_known[c] && snap_beat.data[8*i+:8] !== {1'b0, m_copy[c]}) begin
+          fail($sformatf(
+               "copy of context %0d gave %h, model %h", c, snap_beat.data[8*i+:8], {1'b0, m_copy[c]}
+               ));
+        end
+      end
+    end
+    if (m_copying) begin
+      m_copy_beat++;
+      m_copying = (m_copy_beat < SnapBeats);
+    end
+    snap_taken = snap_valid && snap_ready;
+    if (snap_valid && !snap_ready) begin
+      copies_refused++;
+    end
+    if (snap_taken) begin
+      snap_held = 1'b0;
+    end
+
     // active bank after this edge
     for (int i = 0; i < NumCtx; i++) begin
       next_active[i] = m_active[i];
@@ -207,14 +272,12 @@ module tb_ctx;
     end
 
     // idle bank after this edge
-    snap_taken = 1'b0;
     m_ready_block = beat_taken;
     if (do_swap) begin
       swaps_table += (m_state == IdleTable);
-      swaps_snap += (m_state == IdleSnapshot);
       for (int i = 0; i < NumCtx; i++) begin
         next_active[i]  = m_idle[i];
-        next_known[i]   = m_idle_known[i] && (m_state inside {IdleTable, IdleSnapshot});
+        next_known[i]   = m_idle_known[i] && (m_state == IdleTable);
         m_idle_known[i] = 1'b0;
       end
     end
@@ -238,24 +301,17 @@ module tb_ctx;
         err_loads += m_load_err;
         m_finish_wait = 0;
       end
-    end else if (invalidate) begin
-      invalidations += (m_state == IdleSnapshot);
-      if (m_state == IdleSnapshot) begin
-        m_state = IdleEmpty;
-      end
-    end else if (do_snap) begin
-      if (!idle_reserve) begin
-        snap_taken = 1'b1;
-        m_state = IdleSnapshot;
-      end else begin
-        ignored_snapshots++;
-      end
     end
+
+    // the set copied is the active bank after this edge, with this cycle's writes
     if (snap_taken) begin
-      snapshots++;
+      copies++;
+      copies_loading += (m_state == IdleLoading);
+      m_copying   = 1'b1;
+      m_copy_beat = 0;
       for (int i = 0; i < NumCtx; i++) begin
-        m_idle[i] = next_active[i];
-        m_idle_known[i] = next_known[i];
+        m_copy[i] = next_active[i];
+        m_copy_known[i] = next_known[i];
       end
     end
     for (int i = 0; i < NumCtx; i++) begin
@@ -289,6 +345,7 @@ module tb_ctx;
     @(negedge clk);
     drive_idle();
     rst_n = 1'b0;
+    copy_resets += m_copying;
     model_reset();
     resets++;
     repeat ($urandom_range(
@@ -296,7 +353,8 @@ module tb_ctx;
     )) begin
       @(negedge clk);
       #1;
-      if (init_ready !== 1'b0 || idle_state !== IdleEmpty) begin
+      if (init_ready !== 1'b0 || idle_state !== IdleEmpty || snap_ready !== 1'b0 ||
+          snap_busy !== 1'b0 || snap_beat_valid !== 1'b0) begin
         fail("outputs not idle in reset");
       end
     end
@@ -339,6 +397,43 @@ module tb_ctx;
     m_state = IdleTable;
   endtask
 
+  // one copy with room: cycles from the handshake to the last beat
+  int copy_busy;
+
+  task automatic copy_timing();
+    int cycles;
+    @(negedge clk);
+    drive_idle();
+    snap_valid = 1'b1;
+    snap_room  = 1'b1;
+    #1;
+    if (!snap_ready) begin
+      fail("copy refused with room and no copy running");
+    end
+    cycles = 0;
+    @(negedge clk);
+    drive_idle();
+    snap_room = 1'b1;
+    #1;
+    while (snap_busy && cycles < 100) begin
+      if (snap_ready) begin
+        fail("copy taken while another one runs");
+      end
+      cycles++;
+      @(negedge clk);
+      drive_idle();
+      snap_room = 1'b1;
+      #1;
+    end
+    copy_busy = cycles;
+    if (cycles != SnapBeats) begin
+      fail($sformatf("copy busy for %0d cycles", cycles));
+    end
+    if (!snap_ready) begin
+      fail("no copy taken in the cycle after the last beat");
+    end
+  endtask
+
   task automatic model_reset_load();
     m_state = IdleLoading;
     m_beat = 0;
@@ -350,7 +445,6 @@ module tb_ctx;
     void'($urandom(Seed));
     errors = 0;
     checks = 0;
-    idle_reserve = 1'b0;
     drive_idle();
     model_reset();
     rst_n = 1'b0;
@@ -360,24 +454,26 @@ module tb_ctx;
     load_timing(1'b0);
     for (int i = 0; i < Cycles; i++) begin
       step((i / 2000) % 3);
-      if (i % 3000 == 1500 && m_state != IdleLoading) begin
+      if (i % 3000 == 1500 && m_state != IdleLoading && !m_copying) begin
         sweep();
       end
       if (i % 9000 == 8000) begin
         reset_pulse();
       end
     end
-    while (m_state == IdleLoading) begin
+    while (m_state == IdleLoading || m_copying) begin
       step(2);
     end
     sweep();
+    copy_timing();
 
-    $display("ctx: %0d checks, %0d loads (%0d with error beats), %0d table swaps,", checks, loads,
-             err_loads, swaps_table);
-    $display("ctx: %0d snapshot swaps, %0d snapshots, %0d ignored, %0d invalidated, %0d resets",
-             swaps_snap, snapshots, ignored_snapshots, invalidations, resets);
-    if (swaps_table < 20 || swaps_snap < 20 || invalidations < 5 || ignored_snapshots < 5 ||
-        err_loads < 1) begin
+    $display("ctx: %0d checks, %0d loads (%0d with error beats), %0d table swaps, %0d resets",
+             checks, loads, err_loads, swaps_table, resets);
+    $display("ctx: %0d copies (%0d during a load, %0d cut by a reset), %0d refused cycles,",
+             copies, copies_loading, copy_resets, copies_refused);
+    $display("ctx: %0d requests withdrawn, copy busy for %0d cycles", copies_withdrawn, copy_busy);
+    if (swaps_table < 20 || err_loads < 1 || copies < 100 || copies_loading < 10 ||
+        copies_refused < 100 || copies_withdrawn < 5 || copy_resets < 1) begin
       fail("stimulus missed a case");
     end
     if (errors == 0) begin

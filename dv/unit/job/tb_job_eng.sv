@@ -37,7 +37,12 @@ module tb_job_eng
     input logic init_valid_i,
     output logic init_ready_o,
     output slp_idle_e idle_state_o,
-    input logic idle_reserve_i,
+    input logic snap_room_i,
+    output logic snap_take_o,
+    output slp_snap_e snap_kind_o,
+    output slp_snap_beat_t snap_beat_o,
+    output logic snap_beat_valid_o,
+    input logic snap_beat_ready_i,
     input logic tbl_load_i,
     input slp_rd_beat_t tbl_beat_i,
     input logic tbl_valid_i,
@@ -94,9 +99,20 @@ module tb_job_eng
   bit aborted;
   int unsigned drain_delay;
 
+  // snapshot copies: a request waits for room, then 32 beats follow the handshake
+  bit snap_req;
+  slp_snap_e snap_req_kind;
+  bit copying;
+  int unsigned copy_beat;
+  bit wpp_done;
+  bit dep_done;
+  int unsigned copies;
+  int unsigned copy_waits;
+
   // context bank model
   slp_idle_e idle_state;
   int unsigned init_sum;
+  int unsigned expect_init_sum[int];
   int unsigned init_beats;
   bit init_err;
 
@@ -153,6 +169,13 @@ module tb_job_eng
       blocks_o <= '0;
       wait_o <= 1'b0;
       init_ready_o <= 1'b0;
+      snap_take_o <= 1'b0;
+      snap_kind_o <= SnapWpp;
+      snap_beat_o <= '0;
+      snap_beat_valid_o <= 1'b0;
+      snap_req  = 1'b0;
+      copying   = 1'b0;
+      copy_beat = 0;
       tbl_ready_o <= 1'b0;
       tables_valid_o <= 1'b0;
       tbl_busy_o <= 1'b0;
@@ -248,13 +271,16 @@ module tb_job_eng
             byte_pos_o <= '0;
             wait_o <= plan.wait_always;
 
+            wpp_done = 1'b0;
+            dep_done = 1'b0;
+
             // context bank swap
-            if (cfg.init_saved) begin
-              if (idle_state != IdleSnapshot) begin
-                fail($sformatf("snapshot job %h started without a snapshot", tag));
-              end
-            end else if (idle_state != IdleTable) begin
+            if (idle_state != IdleTable) begin
               fail($sformatf("job %h started without a loaded bank", tag));
+            end else if (cfg.init_saved) begin
+              if (!expect_init_sum.exists(tag) || (init_sum != expect_init_sum[tag])) begin
+                fail($sformatf("job %h started on the wrong saved set", tag));
+              end
             end else if (!expect_block.exists(
                     tag
                 ) || (init_sum != block_sum(
@@ -355,17 +381,58 @@ module tb_job_eng
           drove[tag].err_pos = Encoder ? 32'(out_bytes) : 32'(in_bytes);
         end
 
-        if ((state == EngRun) && plan.snapshot && (cycle == 4)) begin
-          if (!idle_reserve_i && (idle_state != IdleLoading)) begin
-            idle_state = IdleSnapshot;
-            drove[tag].took_snapshot = 1'b1;
+        // snapshots: a wavefront set at a planned cycle, a dependent-slice set at the end
+        snap_take_o <= 1'b0;
+        if (copying) begin
+          if (snap_beat_valid_o && snap_beat_ready_i) begin
+            copy_beat++;
+          end else if (snap_beat_valid_o) begin
+            fail("snapshot beat not taken at once");
+          end
+          if (copy_beat == SnapBeats) begin
+            copying = 1'b0;
+            snap_beat_valid_o <= 1'b0;
+          end else begin
+            for (int i = 0; i < 16; i++) begin
+              snap_beat_o.data[8*i+:8] <=
+                  set_byte(16'(tag), int'(snap_req_kind), 16 * copy_beat + i);
+            end
+            snap_beat_o.last  <= (copy_beat == SnapBeats - 1);
+            snap_beat_valid_o <= 1'b1;
+          end
+        end else if (snap_req && (state == EngRun) && !drain_i) begin
+          if (snap_room_i) begin
+            snap_req = 1'b0;
+            snap_take_o <= 1'b1;
+            snap_kind_o <= snap_req_kind;
+            copying   = 1'b1;
+            copy_beat = 0;
+            copies++;
+            drove[tag].saved[snap_req_kind] = 1'b1;
+          end else begin
+            copy_waits++;
+          end
+        end else if (!snap_req && (state == EngRun)) begin
+          if (plan.snap_wpp && !wpp_done && (cycle >= plan.snap_cycle)) begin
+            snap_req = 1'b1;
+            snap_req_kind = SnapWpp;
+            wpp_done = 1'b1;
+          end else if (plan.snap_dep && !dep_done && own_done && out_done && !plan.hang &&
+                       (cycle >= plan.run_cycles)) begin
+            snap_req = 1'b1;
+            snap_req_kind = SnapDep;
+            dep_done = 1'b1;
           end
         end
+        if (state == EngAbort) begin
+          snap_req = 1'b0;
+        end
 
-        // end once the input is read, the output written and the time spent
-        if (!rec_valid_o && !sout_valid_o && ((state == EngAbort) ||
-                                              (own_done && out_done && !plan.hang &&
-                                               (cycle >= plan.run_cycles)))) begin
+        // end once the input is read, the output written, the time spent and every copy sent
+        if (!rec_valid_o && !sout_valid_o && !copying && !snap_req &&
+            ((state == EngAbort) || (own_done && out_done && !plan.hang &&
+                                     (cycle >= plan.run_cycles) &&
+                                     (dep_done || !plan.snap_dep)))) begin
           state = EngEnd;
           job_end_o <= 1'b1;
           wait_o <= 1'b0;
@@ -425,8 +492,6 @@ module tb_job_eng
             end
           end
         end
-      end else if (abort_i && (idle_state == IdleSnapshot)) begin
-        idle_state = IdleEmpty;
       end
       init_ready_o <= ($urandom_range(99) < ready_pct);
 

@@ -13,8 +13,7 @@ module tb_job_env
     ExpOk,
     ExpNotRun,
     ExpRunErr,
-    ExpAnyErr,
-    ExpSnapshot
+    ExpAnyErr
   } exp_kind_e;
 
   typedef struct {
@@ -25,7 +24,10 @@ module tb_job_env
     logic [5:0] qp;
     bit field_pic;
     bit sign_hiding;
-    bit snapshot;
+    bit init_saved;
+    logic [39:0] init_addr;
+    logic [1:0] save_en;
+    logic [1:0][39:0] save_addr;
     logic [1:0] zero_prefix;
     logic [39:0] slice_addr;
     logic [31:0] slice_len;
@@ -38,13 +40,20 @@ module tb_job_env
     bit pos_exact;
     bit skip_tag;
     bit skip_record_bytes;
+    bit save_fail;
   } job_t;
+
+  typedef struct {
+    int tag;
+    int kind;
+  } writer_t;
 
   localparam logic [39:0] DescBase = 40'h03_0001_0000;
   localparam logic [39:0] CmplBase = 40'h03_0002_0000;
   localparam logic [39:0] TableBase = 40'h03_0100_0000;
   localparam logic [39:0] SliceArea = 40'h04_0000_0000;
   localparam logic [39:0] RecordArea = 40'h05_0000_0000;
+  localparam logic [39:0] SetArea = 40'h06_0000_0000;
   localparam int unsigned PollLimit = 400000;
 
   // clock and resets
@@ -138,7 +147,12 @@ module tb_job_env
   logic init_valid;
   logic init_ready;
   slp_idle_e idle_state;
-  logic idle_reserve;
+  logic snap_take;
+  slp_snap_e snap_kind;
+  slp_snap_beat_t snap_beat;
+  logic snap_beat_valid;
+  logic snap_beat_ready;
+  logic snap_room;
   slp_rec_beat_t rec_beat;
   logic rec_valid;
   logic rec_ready;
@@ -168,95 +182,100 @@ module tb_job_env
   slp_job #(
       .Encoder(Encoder)
   ) u_dut (
-      .clk_i           (clk),
-      .rst_ni          (pin_rst_n),
-      .eng_rst_ni      (eng_rst_n),
-      .psel_i          (psel),
-      .penable_i       (penable),
-      .pwrite_i        (pwrite),
-      .paddr_i         (paddr),
-      .pwdata_i        (pwdata),
-      .pstrb_i         (4'hF),
-      .pprot_i         (3'b000),
-      .pready_o        (pready),
-      .prdata_o        (prdata),
-      .pslverr_o       (pslverr),
-      .axi_awid_o      (awid),
-      .axi_awaddr_o    (awaddr),
-      .axi_awlen_o     (awlen),
-      .axi_awsize_o    (awsize),
-      .axi_awburst_o   (awburst),
-      .axi_awcache_o   (awcache),
-      .axi_awprot_o    (awprot),
-      .axi_awvalid_o   (awvalid),
-      .axi_awready_i   (awready),
-      .axi_wdata_o     (wdata),
-      .axi_wstrb_o     (wstrb),
-      .axi_wlast_o     (wlast),
-      .axi_wvalid_o    (wvalid),
-      .axi_wready_i    (wready),
-      .axi_bid_i       (bid),
-      .axi_bresp_i     (bresp),
-      .axi_bvalid_i    (bvalid),
-      .axi_bready_o    (bready),
-      .axi_arid_o      (arid),
-      .axi_araddr_o    (araddr),
-      .axi_arlen_o     (arlen),
-      .axi_arsize_o    (arsize),
-      .axi_arburst_o   (arburst),
-      .axi_arcache_o   (arcache),
-      .axi_arprot_o    (arprot),
-      .axi_arvalid_o   (arvalid),
-      .axi_arready_i   (arready),
-      .axi_rid_i       (rid),
-      .axi_rdata_i     (rdata),
-      .axi_rresp_i     (rresp),
-      .axi_rlast_i     (rlast),
-      .axi_rvalid_i    (rvalid),
-      .axi_rready_o    (rready),
-      .irq_o           (irq),
-      .eng_rst_req_o   (eng_rst_req),
-      .drain_o         (drain),
-      .port_idle_i     (port_idle),
-      .head_valid_o    (head_valid),
-      .head_tag_o      (head_tag),
-      .begin_i         (begin_job),
-      .job_start_o     (job_start),
-      .job_cfg_o       (job_cfg),
-      .job_active_o    (job_active),
-      .job_end_i       (job_end),
-      .eng_idle_i      (eng_idle),
-      .tbl_load_o      (tbl_load),
-      .tbl_beat_o      (tbl_beat),
-      .tbl_valid_o     (tbl_valid),
-      .tbl_ready_i     (tbl_ready),
-      .tables_valid_i  (tables_valid),
-      .tbl_busy_i      (tbl_busy),
-      .init_start_o    (init_start),
-      .init_beat_o     (init_beat),
-      .init_valid_o    (init_valid),
-      .init_ready_i    (init_ready),
-      .idle_state_i    (idle_state),
-      .idle_reserve_o  (idle_reserve),
-      .in_beat_o       (in_beat),
-      .in_valid_o      (in_valid),
-      .in_ready_i      (in_ready),
-      .rec_beat_i      (rec_beat),
-      .rec_valid_i     (rec_valid),
-      .rec_ready_o     (rec_ready),
-      .sout_beat_i     (sout_beat),
-      .sout_valid_i    (sout_valid),
-      .sout_ready_o    (sout_ready),
-      .overflow_i      (overflow),
-      .err_o           (job_err),
-      .err_valid_i     (err_valid),
-      .err_code_i      (err_code),
-      .err_pos_i       (err_pos),
-      .stats_i         (stats),
-      .wdog_base_o     (wdog_base),
-      .wdog_per_byte_o (wdog_per_byte),
-      .wdog_per_block_o(wdog_per_block),
-      .wait_mem_o      (wait_mem)
+      .clk_i            (clk),
+      .rst_ni           (pin_rst_n),
+      .eng_rst_ni       (eng_rst_n),
+      .psel_i           (psel),
+      .penable_i        (penable),
+      .pwrite_i         (pwrite),
+      .paddr_i          (paddr),
+      .pwdata_i         (pwdata),
+      .pstrb_i          (4'hF),
+      .pprot_i          (3'b000),
+      .pready_o         (pready),
+      .prdata_o         (prdata),
+      .pslverr_o        (pslverr),
+      .axi_awid_o       (awid),
+      .axi_awaddr_o     (awaddr),
+      .axi_awlen_o      (awlen),
+      .axi_awsize_o     (awsize),
+      .axi_awburst_o    (awburst),
+      .axi_awcache_o    (awcache),
+      .axi_awprot_o     (awprot),
+      .axi_awvalid_o    (awvalid),
+      .axi_awready_i    (awready),
+      .axi_wdata_o      (wdata),
+      .axi_wstrb_o      (wstrb),
+      .axi_wlast_o      (wlast),
+      .axi_wvalid_o     (wvalid),
+      .axi_wready_i     (wready),
+      .axi_bid_i        (bid),
+      .axi_bresp_i      (bresp),
+      .axi_bvalid_i     (bvalid),
+      .axi_bready_o     (bready),
+      .axi_arid_o       (arid),
+      .axi_araddr_o     (araddr),
+      .axi_arlen_o      (arlen),
+      .axi_arsize_o     (arsize),
+      .axi_arburst_o    (arburst),
+      .axi_arcache_o    (arcache),
+      .axi_arprot_o     (arprot),
+      .axi_arvalid_o    (arvalid),
+      .axi_arready_i    (arready),
+      .axi_rid_i        (rid),
+      .axi_rdata_i      (rdata),
+      .axi_rresp_i      (rresp),
+      .axi_rlast_i      (rlast),
+      .axi_rvalid_i     (rvalid),
+      .axi_rready_o     (rready),
+      .irq_o            (irq),
+      .eng_rst_req_o    (eng_rst_req),
+      .drain_o          (drain),
+      .port_idle_i      (port_idle),
+      .head_valid_o     (head_valid),
+      .head_tag_o       (head_tag),
+      .begin_i          (begin_job),
+      .job_start_o      (job_start),
+      .job_cfg_o        (job_cfg),
+      .job_active_o     (job_active),
+      .job_end_i        (job_end),
+      .eng_idle_i       (eng_idle),
+      .tbl_load_o       (tbl_load),
+      .tbl_beat_o       (tbl_beat),
+      .tbl_valid_o      (tbl_valid),
+      .tbl_ready_i      (tbl_ready),
+      .tables_valid_i   (tables_valid),
+      .tbl_busy_i       (tbl_busy),
+      .init_start_o     (init_start),
+      .init_beat_o      (init_beat),
+      .init_valid_o     (init_valid),
+      .init_ready_i     (init_ready),
+      .idle_state_i     (idle_state),
+      .snap_take_i      (snap_take),
+      .snap_kind_i      (snap_kind),
+      .snap_beat_i      (snap_beat),
+      .snap_beat_valid_i(snap_beat_valid),
+      .snap_beat_ready_o(snap_beat_ready),
+      .snap_room_o      (snap_room),
+      .in_beat_o        (in_beat),
+      .in_valid_o       (in_valid),
+      .in_ready_i       (in_ready),
+      .rec_beat_i       (rec_beat),
+      .rec_valid_i      (rec_valid),
+      .rec_ready_o      (rec_ready),
+      .sout_beat_i      (sout_beat),
+      .sout_valid_i     (sout_valid),
+      .sout_ready_o     (sout_ready),
+      .overflow_i       (overflow),
+      .err_o            (job_err),
+      .err_valid_i      (err_valid),
+      .err_code_i       (err_code),
+      .err_pos_i        (err_pos),
+      .stats_i          (stats),
+      .wdog_base_o      (wdog_base),
+      .wdog_per_byte_o  (wdog_per_byte),
+      .wdog_per_block_o (wdog_per_block),
+      .wait_mem_o       (wait_mem)
   );
 
   slp_err_ev_t extra_ev;
@@ -335,46 +354,51 @@ module tb_job_env
   tb_job_eng #(
       .Encoder(Encoder)
   ) u_eng (
-      .clk_i         (clk),
-      .rst_ni        (eng_rst_n),
-      .head_valid_i  (head_valid),
-      .head_tag_i    (head_tag),
-      .begin_o       (begin_job),
-      .job_start_i   (job_start),
-      .job_cfg_i     (job_cfg),
-      .job_active_i  (job_active),
-      .job_end_o     (job_end),
-      .eng_idle_o    (eng_idle),
-      .drain_i       (drain),
-      .port_idle_o   (port_idle),
-      .abort_i       (abort),
-      .in_beat_i     (in_beat),
-      .in_valid_i    (in_valid),
-      .in_ready_o    (in_ready),
-      .rec_beat_o    (rec_beat),
-      .rec_valid_o   (rec_valid),
-      .rec_ready_i   (rec_ready),
-      .sout_beat_o   (sout_beat),
-      .sout_valid_o  (sout_valid),
-      .sout_ready_i  (sout_ready),
-      .overflow_o    (overflow),
-      .stats_o       (stats),
-      .ev_o          (model_ev),
-      .byte_pos_o    (byte_pos),
-      .blocks_o      (blocks),
-      .wait_o        (model_wait),
-      .init_start_i  (init_start),
-      .init_beat_i   (init_beat),
-      .init_valid_i  (init_valid),
-      .init_ready_o  (init_ready),
-      .idle_state_o  (idle_state),
-      .idle_reserve_i(idle_reserve),
-      .tbl_load_i    (tbl_load),
-      .tbl_beat_i    (tbl_beat),
-      .tbl_valid_i   (tbl_valid),
-      .tbl_ready_o   (tbl_ready),
-      .tables_valid_o(tables_valid),
-      .tbl_busy_o    (tbl_busy)
+      .clk_i            (clk),
+      .rst_ni           (eng_rst_n),
+      .head_valid_i     (head_valid),
+      .head_tag_i       (head_tag),
+      .begin_o          (begin_job),
+      .job_start_i      (job_start),
+      .job_cfg_i        (job_cfg),
+      .job_active_i     (job_active),
+      .job_end_o        (job_end),
+      .eng_idle_o       (eng_idle),
+      .drain_i          (drain),
+      .port_idle_o      (port_idle),
+      .abort_i          (abort),
+      .in_beat_i        (in_beat),
+      .in_valid_i       (in_valid),
+      .in_ready_o       (in_ready),
+      .rec_beat_o       (rec_beat),
+      .rec_valid_o      (rec_valid),
+      .rec_ready_i      (rec_ready),
+      .sout_beat_o      (sout_beat),
+      .sout_valid_o     (sout_valid),
+      .sout_ready_i     (sout_ready),
+      .overflow_o       (overflow),
+      .stats_o          (stats),
+      .ev_o             (model_ev),
+      .byte_pos_o       (byte_pos),
+      .blocks_o         (blocks),
+      .wait_o           (model_wait),
+      .init_start_i     (init_start),
+      .init_beat_i      (init_beat),
+      .init_valid_i     (init_valid),
+      .init_ready_o     (init_ready),
+      .idle_state_o     (idle_state),
+      .snap_room_i      (snap_room),
+      .snap_take_o      (snap_take),
+      .snap_kind_o      (snap_kind),
+      .snap_beat_o      (snap_beat),
+      .snap_beat_valid_o(snap_beat_valid),
+      .snap_beat_ready_i(snap_beat_ready),
+      .tbl_load_i       (tbl_load),
+      .tbl_beat_i       (tbl_beat),
+      .tbl_valid_i      (tbl_valid),
+      .tbl_ready_o      (tbl_ready),
+      .tables_valid_o   (tables_valid),
+      .tbl_busy_o       (tbl_busy)
   );
 
   // scoreboard state
@@ -398,10 +422,64 @@ module tb_job_env
   longint unsigned last_end = 0;
   longint unsigned min_gap = 0;
 
+  // saved sets: the last job before a reader that writes each address, and the snapshot
+  // bursts without their B response, by set address
+  writer_t set_writer[logic [39:0]];
+  int unsigned set_bursts[logic [39:0]];
+  logic [39:0] snap_aw_q[$];
+  bit saved_reader[logic [39:0]];
+  int unsigned saved_reads;
+  int unsigned saved_reads_in_job;
+  longint unsigned end_cycle[int];
+  longint unsigned start_cycle[int];
+  int end_tag = -1;
+
+  function automatic int unsigned expected_set_sum(input logic [39:0] addr);
+    int unsigned sum;
+    sum = 0;
+    for (int unsigned i = 0; i < SnapBytes; i++) begin
+      sum = sum * 31 + 32'(set_writer.exists(addr) ?
+                           set_byte(16'(set_writer[addr].tag), set_writer[addr].kind, i) :
+                           u_mem.peek(addr + 40'(i)));
+    end
+    return sum;
+  endfunction
+
+  always @(posedge clk) begin
+    if (awvalid && awready && (awid == IdSnapWr)) begin
+      logic [39:0] set;
+      set = {awaddr[39:9], 9'd0};
+      snap_aw_q.push_back(set);
+      set_bursts[set] = set_bursts.exists(set) ? set_bursts[set] + 1 : 1;
+    end
+    if (bvalid && bready && (bid == IdSnapWr) && (snap_aw_q.size() != 0)) begin
+      set_bursts[snap_aw_q[0]]--;
+      void'(snap_aw_q.pop_front());
+    end
+    if (arvalid && arready && (arid == IdTable) && saved_reader.exists({araddr[39:9], 9'd0})) begin
+      logic [39:0] set;
+      set = {araddr[39:9], 9'd0};
+      saved_reads++;
+      saved_reads_in_job += job_active;
+      if (set_bursts.exists(set) && (set_bursts[set] != 0)) begin
+        fail($sformatf("saved set %h read with %0d of its bursts unanswered", set, set_bursts[set]
+             ));
+      end
+    end
+    if (!eng_rst_n) begin
+      snap_aw_q.delete();
+      set_bursts.delete();
+    end
+  end
+
   always @(posedge clk) begin
     cycle_count++;
+    if (job_start) begin
+      start_cycle[int'(job_cfg.tag)] = cycle_count;
+    end
     if (job_end) begin
       last_end = cycle_count;
+      end_cycle[u_eng.running_tag] = cycle_count;
     end
     if (job_start && (last_end != 0) &&
         ((min_gap == 0) || (cycle_count - last_end < min_gap))) begin
@@ -531,7 +609,10 @@ module tb_job_env
     c.slice_qp = j.qp;
     c.field_pic = j.field_pic;
     c.sign_hiding = j.sign_hiding;
-    c.init_saved = j.snapshot;
+    c.init_saved = j.init_saved;
+    c.init_addr = j.init_saved ? j.init_addr : '0;
+    c.save_en = j.save_en;
+    c.save_addr = j.save_addr;
     c.zero_prefix = j.zero_prefix;
     c.tag = 16'(j.tag);
     c.slice_addr = j.slice_addr;
@@ -552,7 +633,10 @@ module tb_job_env
     j.qp = 6'($urandom_range(QpMax));
     j.field_pic = (j.standard == 2'd0) && ($urandom_range(1) == 1);
     j.sign_hiding = (j.standard == 2'd1) && ($urandom_range(1) == 1);
-    j.snapshot = 1'b0;
+    j.init_saved = 1'b0;
+    j.init_addr = '0;
+    j.save_en = '0;
+    j.save_addr = '0;
     j.zero_prefix = 2'($urandom_range(2));
     n = j.tag - 'h100;
     j.slice_addr = SliceArea + 40'(n * 'h2000) + 40'($urandom_range(15));
@@ -577,6 +661,7 @@ module tb_job_env
     j.pos_exact = 1'b0;
     j.skip_tag = 1'b0;
     j.skip_record_bytes = 1'b0;
+    j.save_fail = 1'b0;
     return j;
   endfunction
 
@@ -610,7 +695,30 @@ module tb_job_env
       end
       FaultSliceLen: w[3] = '0;
       FaultReserved15: w[0][15] = 1'b1;
-      FaultReservedWord: w[7+$urandom_range(8)][$urandom_range(31)] = 1'b1;
+      FaultReservedWord: begin
+        case ($urandom_range(
+            5
+        ))
+          0: w[8][8+$urandom_range(23)] = 1'b1;
+          1: w[10][8+$urandom_range(23)] = 1'b1;
+          2: w[12][8+$urandom_range(23)] = 1'b1;
+          3: w[13][2+$urandom_range(29)] = 1'b1;
+          default: w[14+$urandom_range(1)][$urandom_range(31)] = 1'b1;
+        endcase
+      end
+      FaultInitAlign: begin
+        w[0][12]  = 1'b1;
+        w[7][8:0] = 9'($urandom_range(511, 1));
+      end
+      FaultSaveAlign: begin
+        if ($urandom_range(1) == 0) begin
+          w[13][0]  = 1'b1;
+          w[9][8:0] = 9'($urandom_range(511, 1));
+        end else begin
+          w[13][1]   = 1'b1;
+          w[11][8:0] = 9'($urandom_range(511, 1));
+        end
+      end
       FaultSliceHiRsvd: w[2][8+$urandom_range(23)] = 1'b1;
       default: ;
     endcase
@@ -649,15 +757,24 @@ module tb_job_env
       u_mem.poke(j.slice_addr, 8'(j.tag));
       u_mem.poke(j.slice_addr + 1, 8'(j.tag >> 8));
     end
-    if (!j.snapshot) begin
+    if (!j.init_saved) begin
       write_block(block_of(j));
+    end else begin
+      u_eng.expect_init_sum[j.tag] = expected_set_sum(j.init_addr);
+      saved_reader[j.init_addr] = 1'b1;
+    end
+    for (int k = 0; k < SnapKinds; k++) begin
+      if (j.save_en[k] && (k == SnapWpp ? j.plan.snap_wpp : j.plan.snap_dep) &&
+          (j.kind == ExpOk)) begin
+        set_writer[j.save_addr[k]] = '{tag: j.tag, kind: k};
+      end
     end
     w = '0;
     w[0] = {
       16'(j.tag),
       1'b0,
       j.zero_prefix,
-      j.snapshot,
+      j.init_saved,
       j.sign_hiding,
       j.field_pic,
       j.qp,
@@ -670,6 +787,13 @@ module tb_job_env
     w[4] = j.record_addr[31:0];
     w[5] = 32'(j.record_addr[39:32]);
     w[6] = j.record_len;
+    w[7] = j.init_addr[31:0];
+    w[8] = 32'(j.init_addr[39:32]);
+    w[9] = j.save_addr[SnapWpp][31:0];
+    w[10] = 32'(j.save_addr[SnapWpp][39:32]);
+    w[11] = j.save_addr[SnapDep][31:0];
+    w[12] = 32'(j.save_addr[SnapDep][39:32]);
+    w[13] = 32'(j.save_en);
     if (j.fault != FaultNone) begin
       apply_fault(j.fault, w);
       j.kind = ExpNotRun;
@@ -748,13 +872,6 @@ module tb_job_env
     j = jobs[tag];
     kind = j.kind;
     code = j.code;
-    if (kind == ExpSnapshot) begin
-      bit valid;
-      valid = (j.prev_tag >= 0) && u_eng.drove.exists(j.prev_tag) &&
-          u_eng.drove[j.prev_tag].took_snapshot && !u_eng.drove[j.prev_tag].aborted;
-      kind = valid ? ExpOk : ExpNotRun;
-      code = valid ? ErrNone : ErrSnapshotInvalid;
-    end
     checked++;
     if (!j.skip_tag && (w[0][15:0] != 16'(tag))) begin
       fail($sformatf("record at %h has tag %h, expected %h", at, w[0][15:0], tag));
@@ -768,8 +885,13 @@ module tb_job_env
     if (w[0][24+CmplFlagError] != (code != ErrNone)) begin
       fail($sformatf("job %h: error flag %b", tag, w[0][24+CmplFlagError]));
     end
-    if (w[0][31:27] != '0) begin
+    if (w[0][31:29] != '0) begin
       fail($sformatf("job %h: reserved flags %h", tag, w[0][31:24]));
+    end
+    if (w[0][24+CmplFlagWppSaved+:SnapKinds] != ((not_run || j.save_fail || !u_eng.drove.exists(
+            tag
+        )) ? '0 : u_eng.drove[tag].saved)) begin
+      fail($sformatf("job %h: saved-set flags %b", tag, w[0][24+CmplFlagWppSaved+:SnapKinds]));
     end
     case (kind)
       ExpNotRun: begin
@@ -1095,8 +1217,9 @@ module tb_job_env
           j.fault = FaultQp;
         end
       end else if (pick < 30) begin
-        j.snapshot = 1'b1;
-        j.kind = ExpSnapshot;
+        // a set that no job writes, so memory holds it
+        j.init_saved = 1'b1;
+        j.init_addr  = SetArea + 40'h100_0000 + 40'(512 * $urandom_range(63));
       end else if (pick < 40) begin
         j.plan.unit_err = ($urandom_range(1) == 1) ? ErrArithRange : ErrTrailing;
         j.plan.unit_err_src = $urandom_range(ErrSrcN - 1, 1);
@@ -1120,7 +1243,7 @@ module tb_job_env
         j.skip_record_bytes = 1'b1;
       end
       if ($urandom_range(99) < 30) begin
-        j.plan.snapshot = 1'b1;
+        give_sets(j, $urandom_range(3, 1));
       end
       q.push_back(j);
     end
@@ -1145,62 +1268,140 @@ module tb_job_env
     run_batch(q);
   endtask
 
-  // a snapshot serves only the next job, and only after a clean run
-  task automatic phase_snapshot();
-    job_t q [$];
+  // fresh save addresses for the kinds in mask, each taken once by the engine model
+  int unsigned next_set = 0;
+
+  function automatic void give_sets(inout job_t j, input int unsigned mask);
+    for (int k = 0; k < SnapKinds; k++) begin
+      if (mask[k]) begin
+        j.save_en[k]   = 1'b1;
+        j.save_addr[k] = SetArea + 40'(512 * next_set);
+        next_set++;
+      end
+    end
+    j.plan.snap_wpp   = mask[SnapWpp];
+    j.plan.snap_dep   = mask[SnapDep];
+    j.plan.snap_cycle = $urandom_range(20, 2);
+  endfunction
+
+  // a job restoring the set that the job before it writes
+  function automatic job_t reader_of(input job_t writer, input slp_snap_e kind);
     job_t j;
+    j = new_job();
+    j.init_saved = 1'b1;
+    j.init_addr = writer.save_addr[kind];
+    return j;
+  endfunction
 
-    // taken, then used
-    j = new_job();
-    j.plan.snapshot = 1'b1;
-    q.push_back(j);
-    j = new_job();
-    j.snapshot = 1'b1;
-    j.kind = ExpOk;
-    j.plan.snapshot = 1'b1;
-    q.push_back(j);
-    j = new_job();
-    j.snapshot = 1'b1;
-    j.kind = ExpOk;
-    q.push_back(j);
+  // saved sets: chains of writers and readers, the read held behind the write, the delays
+  int unsigned delay_wpp;
+  int unsigned delay_dep;
 
-    // not taken
-    j = new_job();
-    j.snapshot = 1'b1;
-    j.kind = ExpNotRun;
-    j.code = ErrSnapshotInvalid;
-    q.push_back(j);
+  task automatic phase_saved();
+    job_t q[$];
+    job_t a;
+    job_t b;
+    job_t c;
+    int unsigned reads_before;
 
-    // taken, but a failed job follows
-    j = new_job();
-    j.plan.snapshot = 1'b1;
-    q.push_back(j);
-    j = new_job();
-    j.fault = FaultQp;
-    q.push_back(j);
-    j = new_job();
-    j.snapshot = 1'b1;
-    j.kind = ExpNotRun;
-    j.code = ErrSnapshotInvalid;
-    q.push_back(j);
-
-    // taken by a job that then fails
-    j = new_job();
-    j.plan.snapshot = 1'b1;
-    j.plan.unit_err = ErrLastPos;
-    j.plan.unit_err_src = ErrSrcHevc;
-    j.plan.unit_err_cycle = 20;
-    j.plan.run_cycles = 40;
-    j.kind = ExpRunErr;
-    j.code = ErrLastPos;
-    j.pos_exact = 1'b1;
-    q.push_back(j);
-    j = new_job();
-    j.snapshot = 1'b1;
-    j.kind = ExpNotRun;
-    j.code = ErrSnapshotInvalid;
-    q.push_back(j);
+    // a wavefront set taken in mid-job and a dependent-slice set at the end, each restored
+    a = new_job();
+    a.plan.run_cycles = 300;
+    give_sets(a, 3);
+    a.plan.snap_cycle = 40;
+    b = reader_of(a, SnapDep);
+    give_sets(b, 1);
+    c = reader_of(b, SnapWpp);
+    q = '{a, b, c};
     run_batch(q);
+    reads_before = saved_reads;
+
+    // the same address for every link of a chain, as a stream that reuses one set
+    a = new_job();
+    give_sets(a, 2);
+    b = reader_of(a, SnapDep);
+    b.save_en[SnapDep] = 1'b1;
+    b.save_addr[SnapDep] = a.save_addr[SnapDep];
+    b.plan.snap_dep = 1'b1;
+    c = reader_of(b, SnapDep);
+    q = '{a, b, c};
+    run_batch(q);
+
+    // a reader whose set no running job writes starts its read while the writer still runs
+    a = new_job();
+    a.plan.run_cycles = 2000;
+    give_sets(a, 1);
+    a.plan.snap_cycle = 1500;
+    b = new_job();
+    b.init_saved = 1'b1;
+    b.init_addr = SetArea + 40'h100_0000;
+    q = '{a, b};
+    run_batch(q);
+    if (saved_reads_in_job == 0) begin
+      fail("no saved-set read overlapped a running job");
+    end
+
+    // a job taking both kinds, descriptor checks of saved-set jobs, a write error on a set
+    a = new_job();
+    give_sets(a, 3);
+    a.plan.snap_cycle = 2;
+    q = '{a};
+    a = new_job();
+    a.fault = FaultInitAlign;
+    q.push_back(a);
+    a = new_job();
+    a.fault = FaultSaveAlign;
+    q.push_back(a);
+    a = new_job();
+    give_sets(a, 1);
+    a.save_en = 2'b00;
+    a.plan.snap_wpp = 1'b0;
+    a.save_addr[SnapWpp] = a.save_addr[SnapWpp] + 40'd3;
+    q.push_back(a);
+    run_batch(q);
+
+    a = new_job();
+    give_sets(a, 2);
+    a.kind = ExpRunErr;
+    a.code = ErrAxiWrite;
+    a.save_fail = 1'b1;
+    u_mem.add_region(a.save_addr[SnapDep] + 40'd256, a.save_addr[SnapDep] + 40'd271, 1'b0, 1'b1,
+                     AxiRespSlvErr, 0, 1'b0);
+    q = '{a};
+    run_batch(q);
+    u_mem.clear_regions();
+
+    if (saved_reads < reads_before + 2) begin
+      fail($sformatf("%0d saved-set reads", saved_reads));
+    end
+  endtask
+
+  // start of a job restoring the set its writer takes, after the writer's end, at a fixed
+  // memory latency of 100 cycles
+  task automatic phase_saved_delay();
+    job_t q[$];
+    job_t a;
+    job_t b;
+    int saved_latency;
+    saved_latency = u_mem.max_latency;
+    u_mem.max_latency = 0;
+    u_mem.add_region('0, '1, 1'b1, 1'b1, AxiRespOkay, 100, 1'b0);
+    for (int k = 0; k < SnapKinds; k++) begin
+      a = new_job();
+      a.plan.run_cycles = 400;
+      give_sets(a, 1 << k);
+      a.plan.snap_cycle = 200;
+      b = reader_of(a, slp_snap_e'(k));
+      q = '{a, b};
+      run_batch(q);
+      if (k == SnapWpp) begin
+        delay_wpp = int'(start_cycle[b.tag] - end_cycle[a.tag]);
+      end else begin
+        delay_dep = int'(start_cycle[b.tag] - end_cycle[a.tag]);
+      end
+    end
+    u_mem.clear_regions();
+    u_mem.max_latency = saved_latency;
   endtask
 
   // host abort of a running job, and with nothing running
@@ -1660,7 +1861,8 @@ module tb_job_env
     phase_no_tables();
     phase_tables();
     phase_desc_faults();
-    phase_snapshot();
+    phase_saved();
+    phase_saved_delay();
     phase_random(40);
     phase_abort();
     phase_bus_errors();
@@ -1678,6 +1880,12 @@ module tb_job_env
              checked, errors_o);
     $display("tb_job_env(%s): next job start %0d cycles after a job end at the earliest",
              Encoder ? "enc" : "dec", min_gap);
+    $display("tb_job_env(%s): %0d saved-set reads (%0d during a job), %0d copies, %0d waits",
+             Encoder ? "enc" : "dec", saved_reads, saved_reads_in_job, u_eng.copies,
+             u_eng.copy_waits);
+    $display(
+        "tb_job_env(%s): saved-set job start after its writer's end at latency 100: %0d cycles (wavefront set in mid-job), %0d cycles (dependent-slice set at the end)",
+        Encoder ? "enc" : "dec", delay_wpp, delay_dep);
     done_o = 1'b1;
   end
 

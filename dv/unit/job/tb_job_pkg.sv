@@ -7,7 +7,9 @@ package tb_job_pkg;
     int unsigned out_count;
     bit hang;
     bit wait_always;
-    bit snapshot;
+    bit snap_wpp;
+    bit snap_dep;
+    int unsigned snap_cycle;
     bit overflow;
     int unsigned needed_bytes;
     slp_err_e unit_err;
@@ -31,7 +33,7 @@ package tb_job_pkg;
     logic [31:0] err_pos;
     slp_job_stats_t stats;
     bit overflow;
-    bit took_snapshot;
+    bit [SnapKinds-1:0] saved;
   } drove_t;
 
   // descriptor faults injected by the test
@@ -48,10 +50,12 @@ package tb_job_pkg;
     FaultSliceLen,
     FaultReserved15,
     FaultReservedWord,
-    FaultSliceHiRsvd
+    FaultSliceHiRsvd,
+    FaultInitAlign,
+    FaultSaveAlign
   } fault_e;
 
-  localparam int NumFaults = 13;
+  localparam int NumFaults = 15;
 
 
   function automatic plan_t empty_plan();
@@ -60,7 +64,9 @@ package tb_job_pkg;
     p.out_count = 0;
     p.hang = 1'b0;
     p.wait_always = 1'b0;
-    p.snapshot = 1'b0;
+    p.snap_wpp = 1'b0;
+    p.snap_dep = 1'b0;
+    p.snap_cycle = 4;
     p.overflow = 1'b0;
     p.needed_bytes = 0;
     p.unit_err = ErrNone;
@@ -87,6 +93,12 @@ package tb_job_pkg;
 
   function automatic logic [7:0] header_byte(input int unsigned index);
     return 8'((index * 29 + 3) ^ (index >> 3));
+  endfunction
+
+  // byte of a saved set taken by a job, bit 7 clear as the context store writes it
+  function automatic logic [7:0] set_byte(input logic [15:0] tag, input int unsigned kind,
+                                          input int unsigned index);
+    return {1'b0, 7'(tag * 5 + kind * 71 + index * 3 + (index >> 6))};
   endfunction
 
   function automatic logic [7:0] out_byte(input logic [15:0] tag, input int unsigned index);

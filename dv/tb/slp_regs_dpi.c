@@ -260,6 +260,21 @@ static const slp_regs_row_t rows[] = {
 #else
     NONE("INIT_BLOCK_BYTES"),
 #endif
+#ifdef SLP_SAVED_SET_BYTES
+    ROW("SAVED_SET_BYTES", SLP_SAVED_SET_BYTES),
+#else
+    NONE("SAVED_SET_BYTES"),
+#endif
+#ifdef SLP_CMPL_FLAG_WPP_SAVED
+    ROW("CMPL_FLAG_WPP_SAVED", SLP_CMPL_FLAG_WPP_SAVED),
+#else
+    NONE("CMPL_FLAG_WPP_SAVED"),
+#endif
+#ifdef SLP_CMPL_FLAG_DEP_SAVED
+    ROW("CMPL_FLAG_DEP_SAVED", SLP_CMPL_FLAG_DEP_SAVED),
+#else
+    NONE("CMPL_FLAG_DEP_SAVED"),
+#endif
 #ifdef SLP_ERR_ARITH_RANGE
     ROW("ERR_ARITH_RANGE", SLP_ERR_ARITH_RANGE),
 #else

@@ -71,6 +71,8 @@
 #define SLP_CMPL_BYTES 32
 #define SLP_TABLE_HEADER_BYTES 1024
 #define SLP_INIT_BLOCK_BYTES 512
+#define SLP_SAVED_SET_BYTES 512
+#define SLP_SAVED_SET_ALIGN 512
 #define SLP_LPS_TABLE_OFFSET 0
 #define SLP_MPS_TRANS_OFFSET 256
 #define SLP_LPS_TRANS_OFFSET 320
@@ -117,7 +119,14 @@ struct slp_desc {
   uint32_t record_addr_lo;
   uint32_t record_addr_hi; /* bits [7:0], the rest must be zero */
   uint32_t record_len;
-  uint32_t reserved[9];
+  uint32_t init_addr_lo; /* saved set read with INIT_SAVED, 512-byte aligned */
+  uint32_t init_addr_hi; /* bits [7:0], the rest must be zero */
+  uint32_t wpp_addr_lo;  /* wavefront save address, 512-byte aligned */
+  uint32_t wpp_addr_hi;  /* bits [7:0], the rest must be zero */
+  uint32_t dep_addr_lo;  /* dependent-slice save address, 512-byte aligned */
+  uint32_t dep_addr_hi;  /* bits [7:0], the rest must be zero */
+  uint32_t save;         /* SAVE_WPP [0], SAVE_DEP [1], the rest must be zero */
+  uint32_t reserved[2];
 };
 
 #define SLP_STD_AVC 0u
@@ -131,22 +140,26 @@ struct slp_desc {
 #define SLP_DESC_SLICE_QP_MASK 0x3Fu
 #define SLP_DESC_FIELD_PIC_SHIFT 10
 #define SLP_DESC_SIGN_HIDING_SHIFT 11
-#define SLP_DESC_INIT_SNAPSHOT_SHIFT 12
+#define SLP_DESC_INIT_SAVED_SHIFT 12
 #define SLP_DESC_ZERO_PREFIX_SHIFT 13
 #define SLP_DESC_ZERO_PREFIX_MASK 0x3u
 #define SLP_DESC_TAG_SHIFT 16
 #define SLP_DESC_TAG_MASK 0xFFFFu
 
+/* word 13 */
+#define SLP_DESC_SAVE_WPP_SHIFT 0
+#define SLP_DESC_SAVE_DEP_SHIFT 1
+
 static inline uint32_t slp_desc_ctrl(uint32_t standard, uint32_t init_type, uint32_t slice_qp,
                                      uint32_t field_pic, uint32_t sign_hiding,
-                                     uint32_t init_snapshot, uint32_t zero_prefix,
+                                     uint32_t init_saved, uint32_t zero_prefix,
                                      uint32_t tag) {
   return ((standard & SLP_DESC_STANDARD_MASK) << SLP_DESC_STANDARD_SHIFT) |
          ((init_type & SLP_DESC_INIT_TYPE_MASK) << SLP_DESC_INIT_TYPE_SHIFT) |
          ((slice_qp & SLP_DESC_SLICE_QP_MASK) << SLP_DESC_SLICE_QP_SHIFT) |
          ((field_pic & 1u) << SLP_DESC_FIELD_PIC_SHIFT) |
          ((sign_hiding & 1u) << SLP_DESC_SIGN_HIDING_SHIFT) |
-         ((init_snapshot & 1u) << SLP_DESC_INIT_SNAPSHOT_SHIFT) |
+         ((init_saved & 1u) << SLP_DESC_INIT_SAVED_SHIFT) |
          ((zero_prefix & SLP_DESC_ZERO_PREFIX_MASK) << SLP_DESC_ZERO_PREFIX_SHIFT) |
          ((tag & SLP_DESC_TAG_MASK) << SLP_DESC_TAG_SHIFT);
 }
@@ -173,6 +186,8 @@ struct slp_cmpl {
 #define SLP_CMPL_FLAG_ERROR 0
 #define SLP_CMPL_FLAG_OVERFLOW 1
 #define SLP_CMPL_FLAG_NOT_RUN 2
+#define SLP_CMPL_FLAG_WPP_SAVED 3
+#define SLP_CMPL_FLAG_DEP_SAVED 4
 
 #if defined(__STDC_VERSION__) && (__STDC_VERSION__ >= 201112L)
 _Static_assert(sizeof(struct slp_desc) == SLP_DESC_BYTES, "descriptor size");

@@ -77,7 +77,7 @@ about three and a half minutes.
    * - ``ctx``
      - ``slp_ctx``, 512 contexts, two banks
      - k-induction, depth 2, bitwuzla
-     - proved in 62 s, 4 covers reached by step 4
+     - proved in 63 s, 5 covers reached by step 3
    * - ``axi``
      - ``slp_axi`` with all its streams
      - k-induction, depth 2, yices
@@ -177,17 +177,21 @@ progress of a load. The properties are these:
   active bank, where ``wr_i[1]`` wins over ``wr_i[0]`` and a swap overrides
   the writes of its cycle;
 * a swap from ``IdleTable`` makes the loaded state active (byte ``i`` of beat
-  ``b`` is state ``16*b+i``), and a swap from ``IdleSnapshot`` makes the
-  snapshot active;
-* a snapshot copies the active bank including the writes of its cycle;
+  ``b`` is state ``16*b+i``);
+* ``snap_ready_o`` and ``snap_busy_o`` follow the copy handshake, the copy
+  sends 32 beats on consecutive cycles with ``last`` on the final one, and
+  the watched context's byte in its beat is the active state, including the
+  writes of the handshake cycle;
 * ``idle_state_o`` follows the priority table of the unit contract.
 
-The only contract assumed is that ``swap_i`` never falls in ``IdleLoading``.
+The contracts assumed are that ``swap_i`` never falls in ``IdleLoading`` and
+that neither a swap nor a write comes while a copy runs.
 The state of a context that has not been written or loaded since reset, and
 the data of a load that ends with an error beat, are not checked, and neither
 is the timing of ``init_ready_o``. A load takes 65 cycles, beyond the depth of
 the cover task, so a swap from ``IdleTable`` is proved but shown reachable only
-by the unit test.
+by the unit test, and the cover task shows a swap that overrides a write
+instead.
 
 AXI master
 ----------

@@ -31,7 +31,7 @@ Units
      - first error of the running job, abort, watchdog
    * - ``slp_ctx``
      - both
-     - two context banks, swap, init load, snapshot copy
+     - two context banks, swap, init load, copy-out of the active bank
    * - ``slp_bits_dec`` / ``slp_bits_enc``
      - dec / enc
      - emulation-prevention removal and bit window / bit packer and
@@ -466,7 +466,9 @@ presented keeps its payload), and raises ``idle_o`` when no response is owed.
 Only the bus drain is timed against ``BUS_TIMEOUT``. ``slp_job`` stops issuing bursts, completes the W
 data of issued bursts, takes every R and B, and asserts ``eng_rst_req_o``
 once the bus and the port are idle. That reset reaches every unit and the
-registers through the reset synchronizer.
+registers through the reset synchronizer. The drain may withdraw an initial-state
+beat that ``slp_ctx`` has not taken, which is the one exception to the
+stable-valid rule on that interface, because the engine reset follows.
 
 Testbench probes
 ----------------

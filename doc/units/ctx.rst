@@ -5,8 +5,9 @@ Context store
 of the next one. It has two banks of 512 seven-bit states, each in its own
 ``slp_ctx_bank`` wrapper (3,584 bits, below the 4,096-bit macro limit, so the
 banks are built from flops). The banks have fixed roles. The active bank
-serves the engine, and the idle bank is filled with the next job's initial
-states or with a snapshot.
+serves the engine and is copied out to the snapshot write stream, and the
+idle bank is filled with the next job's initial states, from the table image
+or from a saved set.
 
 A swap does not exchange the roles. It copies the whole idle bank into the
 active bank in one cycle, which keeps the bank select out of the read path.
@@ -42,18 +43,21 @@ Ports
      - in, out
      - 32 beats of 16 states; byte ``i`` of beat ``b`` is state ``16*b+i``,
        bit 7 of each byte is ignored, ``lo`` and ``count`` are not used
-   * - ``snapshot_i``
-     - in
-     - copy the active bank into the idle bank
-   * - ``idle_reserve_i``
-     - in
-     - while high, ``snapshot_i`` has no effect
-   * - ``invalidate_i``
-     - in
-     - a snapshot in the idle bank is discarded
    * - ``idle_state_o``
      - out
-     - ``IdleEmpty``, ``IdleLoading``, ``IdleTable`` or ``IdleSnapshot``
+     - ``IdleEmpty``, ``IdleLoading`` or ``IdleTable``
+   * - ``snap_valid_i``, ``snap_ready_o``
+     - in, out
+     - copy request from the syntax port; taken when both are high
+   * - ``snap_busy_o``
+     - out
+     - a copy is running
+   * - ``snap_room_i``
+     - in
+     - the snapshot write stream can take a whole set and its command
+   * - ``snap_beat_o``, ``snap_beat_valid_o``, ``snap_beat_ready_i``
+     - out, out, in
+     - the 32 beats of the set, ``last`` on the final one
 
 Reads and writes
 ----------------
@@ -80,6 +84,10 @@ A beat with ``err`` set is written like any other, but the load then ends in
 ``IdleEmpty`` instead of ``IdleTable``. ``init_ready_o`` is low outside a
 load and in the cycle of ``init_start_i``.
 
+A saved set is loaded the same way, because it has the layout of an
+initial-state block. ``IdleTable`` means that the idle bank holds a complete
+set, whatever its source.
+
 Idle bank state
 ---------------
 
@@ -100,16 +108,26 @@ effect in a cycle where a higher one applies.
    * - load in progress
      - ``IdleTable`` (or ``IdleEmpty`` after an error beat) when the last
        half beat is written, ``IdleLoading`` until then
-   * - ``invalidate_i``
-     - ``IdleEmpty`` from ``IdleSnapshot``, otherwise unchanged
-   * - ``snapshot_i`` with ``idle_reserve_i`` low
-     - ``IdleSnapshot``
 
-A snapshot copies the active bank as it is after the writes of the same
-cycle, so the idle bank holds every state written up to and including that
-cycle. It replaces a table that the idle bank may hold. A snapshot request
-during a load, with ``idle_reserve_i`` high, with ``invalidate_i`` high or in
-the cycle of a swap or of ``init_start_i`` is ignored.
+Copy-out
+--------
+
+``snap_ready_o`` is high while ``snap_room_i`` is high and no copy runs. In
+the cycle after the request is taken, ``snap_busy_o`` and
+``snap_beat_valid_o`` rise and the store presents the active bank row by row,
+16 states a beat, as byte ``{0, state}`` of context ``16*b+i`` in lane ``i``
+of beat ``b``. One beat moves in each cycle in which the stream is ready, and
+``snap_busy_o`` falls after the beat with ``last``. With the stream ready, a
+copy is busy for exactly 32 cycles (``make unit-ctx``, which also times it),
+and the next copy can be taken in the cycle after the last beat.
+
+The beats are read from the bank flops, so the set holds every write made up
+to and including the cycle of the handshake. The syntax port carries out no
+later request while ``snap_busy_o`` is high, so nothing writes the active
+bank and no job swaps it during a copy. ``slp_core`` keeps the engine busy
+for the next job's start until the copy ends. A copy that has started always
+completes, also across an abort, because the stream holds the set's command
+from the handshake. Loading the idle bank goes on during a copy.
 
 Checks
 ------
@@ -127,8 +145,10 @@ Checks
        ``init_start_i``
    * - ``init_last_on_final_beat``
      - ``last`` is set on the 32nd beat and on no other
-   * - ``init_beat_hold``, ``init_beat_stable``
-     - a beat offered stays, unchanged, until it is taken
+   * - ``no_swap_while_copying``, ``no_write_while_copying``
+     - neither a swap nor a write reaches the active bank during a copy
+   * - ``snap_beats_back_to_back``
+     - the stream takes every copy beat in the cycle it is offered
    * - ``no_group_write_with_load`` (bank)
      - a bank never takes a whole-bank copy and an init write together
 
@@ -138,10 +158,15 @@ Verification
 ``dv/unit/ctx/tb_ctx.sv`` runs the store against a behavioral two-bank model
 written in the testbench. Every cycle it reads four random addresses, writes
 two (half of them drawn from eight addresses, so writes collide and reads hit
-fresh writes), and raises swaps, loads, snapshots, reserve and invalidation
-at random, with random gaps in the init beats and an error beat in about one
-load in ten. It compares ``idle_state_o`` and every read with the model,
-reads the whole bank at intervals, times a load with ``init_valid_i`` held,
-and resets the store in mid-traffic with a load started in the first cycle
-after the reset. It runs 40,000 cycles on a fixed seed in Verilator
+fresh writes), and raises swaps and loads at random, with random gaps in the
+init beats and an error beat in about one load in ten. Copy requests come at
+random and are held until taken or, now and then, withdrawn, with
+``snap_room_i`` low in a quarter of the cycles, and the test writes nothing
+and swaps nothing while a copy runs, as the port does. It compares
+``idle_state_o``, every read, ``snap_ready_o``, ``snap_busy_o`` and every
+copy beat with the model (the set being the active bank after the handshake
+cycle's writes), reads the whole bank at intervals, times a load with
+``init_valid_i`` held and a copy with room, and resets the store in
+mid-traffic, also during a copy, with a load started in the first cycle after
+the reset. It runs 40,000 cycles on a fixed seed in Verilator
 (``--binary --assert --timing``) and in the simulator.

@@ -146,8 +146,13 @@ The descriptor is checked one beat at a time, and its job fails with
 ``ErrDesc`` when any of these holds: standard above 1; H.265 with init type
 3; QP above 51; zero count 3; the record address not 16-byte aligned; the
 record length not a multiple of 16; field flag with H.265; sign hiding flag
-with H.264; decoder slice length 0; word 0 bit 15, word 2 bits [31:8], word 5
-bits [31:8] or any bit of words 7 to 15 set.
+with H.264; decoder slice length 0; word 0 bit 15, bits [31:8] of words 2,
+5, 8, 10 or 12, word 13 bits [31:2] or any bit of words 14 and 15 set. In the
+cycle after the last beat, the enabled addresses are checked for 512-byte
+alignment: the init address when ``INIT_SAVED`` is set, and each save address
+whose ``SAVE_WPP`` or ``SAVE_DEP`` bit is set. A misaligned one is
+``ErrDesc`` as well. Addresses of kinds that are not enabled are passed on
+unchecked.
 
 The cycle after the last beat settles the job's first fault in this order:
 an error beat in the descriptor (``ErrAxiRead``), a failed check
@@ -159,11 +164,23 @@ Preparation
 
 A job that initializes from the table image reads 512 bytes at
 ``TABLE_BASE + 1024 + 512 * {standard[0], init_type, slice_qp}`` on stream
-``RdTable``. ``init_start_o`` pulses in the cycle the read command is taken,
-and the 32 beats are passed to ``slp_ctx`` unchanged, error beats included.
-``idle_reserve_o`` is high from the cycle after the checks until the job
-starts or is retired. A snapshot job reads nothing and leaves
-``idle_reserve_o`` low.
+``RdTable``. A job with ``INIT_SAVED`` reads 512 bytes at its init address
+on the same stream, with the same command and ID. ``init_start_o`` pulses in
+the cycle the read command is taken, and the 32 beats are passed to
+``slp_ctx`` unchanged, error beats included.
+
+The read of a saved set is offered only while ``snap_pending`` of
+``slp_axi`` is low and the running job, if any, has no enabled save address
+equal to the init address. Sets are 512-byte aligned, so an equal address
+is the only overlap. Once offered, the command stays offered until taken,
+even if a snapshot to another address starts meanwhile. A saved-set job
+therefore waits for a writer that is still running, and for every snapshot
+write that is buffered or unanswered, but not for jobs that save elsewhere.
+At a fixed memory latency of 100 cycles, ``make unit-job`` measures its
+start 157 cycles after the end of a writer that took the wavefront set in
+mid-job, and 286 (encoder) or 288 (decoder) cycles after the end of a writer
+that saved the dependent-slice set at its end, because that set's B
+responses come first.
 
 In parallel the input read command is given: slice bytes on ``RdSlice``
 (decoder, ``slice_addr`` and ``slice_len``) or records on ``RdRecord``
@@ -184,11 +201,10 @@ completion queue has a free entry, the completion ring is not full
 job's output command was taken, no soft reset is in progress and
 ``eng_idle_i`` is high. Then, in the same cycle:
 
-* a job with a fault, or any job while ``tables_valid_i`` is low, or a
-  snapshot job when ``idle_state_i`` is not ``IdleSnapshot`` or the job
-  before it was retired without running, is retired (see Not-run jobs);
-* a table job with ``idle_state_i == IdleTable``, or a snapshot job that is
-  not retired, is offered: ``head_valid_o`` is high with ``head_tag_o``.
+* a job with a fault, or any job while ``tables_valid_i`` is low, is
+  retired (see Not-run jobs);
+* any other job with ``idle_state_i == IdleTable`` is offered:
+  ``head_valid_o`` is high with ``head_tag_o``.
 
 Once offered, the job stays offered until ``begin_i`` or a soft reset, even
 if a head condition falls meanwhile, because the port answers a begin in the
@@ -272,7 +288,8 @@ starts.
    * - ``code``
      - first error, 0 for success
    * - ``flags``
-     - bit 0 code not 0, bit 1 overflow seen, bit 2 not run
+     - bit 0 code not 0, bit 1 overflow seen, bit 2 not run, bits 3 and 4
+       a wavefront and a dependent-slice set written
    * - ``err_pos``
      - ``slp_err``'s byte position, 0 without an error from ``slp_err``
    * - ``stream_bytes``, ``regular_bins``, ``bypass_bins``, ``term_bins``,
@@ -298,8 +315,7 @@ A retired job goes through closing and the completion queue like any other,
 in ring order, with the ``NotRun`` flag, its code and zero statistics. If
 its input read command was taken, the packet gate is told to drop its
 packet and ``rd_cancel_i`` cancels the read, both in the cycle after the
-retirement. A snapshot job following a retired job always fails with
-``ErrSnapshotInvalid``.
+retirement.
 
 Late errors
 ~~~~~~~~~~~
@@ -370,6 +386,26 @@ stage, the output write command at job start and the completion command from
 the completion queue. During a drain all command and beat valids toward
 ``slp_axi`` are low and every ``rd_ready_i`` is high. ``in_valid_o`` is
 masked by the drain, so a beat may be withdrawn when a drain starts.
+
+Saved-set writes
+~~~~~~~~~~~~~~~~
+
+``slp_ctx`` takes a snapshot copy only while ``snap_room_o`` of the stream is
+high. In the cycle the copy is taken (``snap_take_i``), ``slp_job`` gives the
+``WrSnap`` command: the running job's save address of the kind in
+``snap_kind_i``, 512 bytes and the running job's slot. Room means that the
+stream can take the command in that cycle. The 32 beats of the set pass from
+``slp_ctx`` to ``slp_axi`` unchanged. The set's bursts count in
+``wr_pending_o`` of the slot, so the job completes only after their B
+responses.
+
+A running job marks each kind that it took. A write error on the ``WrSnap``
+stream or a bus timeout charged to the job's slot, while the job runs,
+closes or waits in the completion queue, clears both marks, and the
+completion flags show the marks that are left. The error report names the
+stream but not the kind of the set, so a failed set of one kind also clears
+the flag of the other kind, which the interface specification would leave
+set.
 
 Packet gate
 ~~~~~~~~~~~

@@ -113,14 +113,13 @@ found by review, with its reason.
 - `make gate-sim` passes the smoke test on both netlists, but the
   testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
   they stay bound to signals that a netlist lacks.
-- `reset_soft` of the encoder fails with seed 1 (and on earlier commits with
-  seed 5): when the soft reset drain starts while the context store is
-  taking initial-state beats, `slp_job` withdraws the beat that the context
-  store has not yet taken, and the context store's handshake assertion
-  (`init_beat_hold`) fires before the engine reset arrives. The withdrawal
-  breaks the stable-valid rule of the microarchitecture document; either the
-  beat must be held until the engine reset or the rule must name this
-  exception.
+- `wavefront` and `err_snapshot` fail on both variants: they still drive the
+  one-snapshot scheme (a snapshot kept in the idle bank for the next job, and
+  `ErrSnapshotInvalid` when it is missing) that saved context sets in memory
+  replaced. Both are being rewritten for saved sets.
+- The syntax port does not yet offer snapshots to the context store with the
+  `snap_valid` handshake, so the top levels hold the request low and no
+  top-level test takes a saved set yet.
 - Coverage: `make coverage` measures 99.8 % of lines and 98.7 % of branches
   after the listed exclusions (target 90 %), but three cover points of the
   test plan are not reached: eight reads and eight writes outstanding (the

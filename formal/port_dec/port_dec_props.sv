@@ -15,6 +15,8 @@ module port_dec_props
     input slp_job_cfg_t job_cfg_i,
     input logic abort_i,
     input logic unit_ready_i,
+    input logic snap_ready_i,
+    input logic snap_busy_i,
     input logic avc_resid_ready_i,
     input logic hevc_resid_ready_i,
     input logic avc_done_valid_i,
@@ -56,7 +58,8 @@ module port_dec_props
   logic wait_syn;
   slp_unit_t unit;
   logic unit_valid;
-  logic snapshot;
+  logic snap_valid;
+  slp_snap_e snap_kind;
   slp_resid_t resid;
   logic avc_resid_valid;
   logic hevc_resid_valid;
@@ -67,6 +70,7 @@ module port_dec_props
   logic hevc_bin_req_ready;
   slp_stall_t stall_cause;
   logic [6:0] stall_bits;
+  logic snap_offer_q;
 
   assign stall_bits = stall_cause;
 
@@ -95,7 +99,10 @@ module port_dec_props
       .unit_o              (unit),
       .unit_valid_o        (unit_valid),
       .unit_ready_i        (unit_ready_i),
-      .snapshot_o          (snapshot),
+      .snap_valid_o        (snap_valid),
+      .snap_kind_o         (snap_kind),
+      .snap_ready_i        (snap_ready_i),
+      .snap_busy_i         (snap_busy_i),
       .resid_o             (resid),
       .avc_resid_valid_o   (avc_resid_valid),
       .avc_resid_ready_i   (avc_resid_ready_i),
@@ -323,6 +330,15 @@ module port_dec_props
         assert (bin_req == (avc_take ? avc_bin_req_i : hevc_bin_req_i));
       end
 
+      // a snapshot offer holds until taken, unless an abort or drain withdraws it, and nothing
+      // is issued from the offer until the copy is done
+      if (snap_offer_q) begin
+        assert (snap_valid || abort_i || drain_i);
+      end
+      if (u_port.u_front.snap_phase_q != '0) begin
+        assert (!own_take && !walk_take);
+      end
+
       // one stall cause per cycle of a job, none outside
       if (job_active_i) begin
         assert (stall_cause != '0);
@@ -374,6 +390,14 @@ module port_dec_props
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_offer_q <= 1'b0;
+    end else begin
+      snap_offer_q <= snap_valid && !snap_ready_i;
+    end
+  end
+
   // reachability of the cases above
   always_ff @(posedge clk_i) begin
     if (rst_ni && !first_cycle_q) begin
@@ -385,6 +409,7 @@ module port_dec_props
       cover (own_take && u_port.owner_walk_q);
       cover (job_end && !aborted_q);
       cover (owed == 4'(OwedMax));
+      cover (rsp_take && syn_rsp.op == SynSnapshot && syn_rsp.status == RspOk);
     end
   end
 

@@ -25,7 +25,10 @@ module slp_port_dec
     output slp_unit_t unit_o,
     output logic unit_valid_o,
     input logic unit_ready_i,
-    output logic snapshot_o,
+    output logic snap_valid_o,
+    output slp_snap_e snap_kind_o,
+    input logic snap_ready_i,
+    input logic snap_busy_i,
     output slp_resid_t resid_o,
     output logic avc_resid_valid_o,
     input logic avc_resid_ready_i,
@@ -67,7 +70,8 @@ module slp_port_dec
 
   // what a result needs of its own request, beside the reorder buffer entry
   typedef struct packed {
-    slp_term_e  term;
+    slp_term_e term;
+    logic save_end;
     logic [1:0] group;
     logic [1:0] group_last;
   } own_info_t;
@@ -78,6 +82,7 @@ module slp_port_dec
     slp_rsp_status_e status;
     logic [15:0] value;
     slp_term_e term;
+    logic save_end;
     logic [1:0] group;
     logic [1:0] group_last;
   } own_entry_t;
@@ -102,6 +107,10 @@ module slp_port_dec
   logic term_wait_q;
   logic trail_q;
   logic trail_d;
+  logic trail_now;
+  logic ends;
+  logic save_start;
+  logic save_done;
   own_info_t own_q[RobDepth];
   own_entry_t entry;
   slp_err_ev_t fail;
@@ -142,7 +151,10 @@ module slp_port_dec
       .unit_o              (unit_o),
       .unit_valid_o        (unit_valid_o),
       .unit_ready_i        (unit_ready_i),
-      .snapshot_o          (snapshot_o),
+      .snap_valid_o        (snap_valid_o),
+      .snap_kind_o         (snap_kind_o),
+      .snap_ready_i        (snap_ready_i),
+      .snap_busy_i         (snap_busy_i),
       .resid_o             (resid_o),
       .avc_resid_valid_o   (avc_resid_valid_o),
       .avc_resid_ready_i   (avc_resid_ready_i),
@@ -182,6 +194,10 @@ module slp_port_dec
       .hold_i              (term_wait_q),
       .bad_value_i         (1'b0),
       .settled_i           (outstanding_q == '0),
+      .save_first_i        (1'b0),
+      .save_start_i        (save_start),
+      .save_idx_i          (res_idx),
+      .save_done_o         (save_done),
       .walk_ok_i           (owner_walk_q || outstanding_q == '0),
       .walk_accept_o       (walk_accept),
       .rob_wr_o            (rob_wr),
@@ -192,7 +208,7 @@ module slp_port_dec
       .upd_value_i         (entry.value),
       .upd_op_o            (upd_op),
       .upd_value_o         (upd_value),
-      .end_valid_i         (trail_d),
+      .end_valid_i         (trail_now),
       .end_idx_i           (res_idx),
       .finish_i            (trail_done_i),
       .fail_i              (fail)
@@ -241,9 +257,12 @@ module slp_port_dec
     entry.status = RspOk;
     entry.value = upd_value;
     entry.term = own_q[res_idx].term;
+    entry.save_end = own_q[res_idx].save_end;
     entry.group = own_q[res_idx].group;
     entry.group_last = own_q[res_idx].group_last;
-    trail_d = 1'b0;
+    trail_now = 1'b0;
+    ends = 1'b0;
+    save_start = 1'b0;
     fail = '0;
     mask = 4'((5'd1 << bin_res_i.count) - 5'd1);
     res_bins = bin_res_i.value[3:0] & mask;
@@ -258,8 +277,20 @@ module slp_port_dec
           entry.value = {15'd0, bin_res_i.value[0]};
           entry.done  = 1'b1;
           if (entry.term != TermPcm && bin_res_i.value[0]) begin
+            // a segment end with save_end stores the dependent-slice set before the trailing check
             entry.done = 1'b0;
-            trail_d = 1'b1;
+            ends = 1'b1;
+            if (entry.term == TermEndOfSlice && entry.save_end) begin
+              if (job_cfg_i.save_en[SnapDep]) begin
+                save_start = 1'b1;
+              end else begin
+                entry.done = 1'b1;
+                entry.status = RspAborted;
+                fail = '{valid: 1'b1, code: ErrSnapshotInvalid};
+              end
+            end else begin
+              trail_now = 1'b1;
+            end
           end else if (entry.term == TermMustEnd) begin
             entry.status = RspAborted;
             fail = '{valid: 1'b1, code: ErrTermValue};
@@ -275,8 +306,10 @@ module slp_port_dec
         end
       endcase
     end
-    res_idx_pop = own_result && (entry.done || trail_d);
+    res_idx_pop = own_result && (entry.done || ends);
   end
+
+  assign trail_d = trail_now || save_done;
 
   // the oldest own request still owed a result
   slp_fifo #(
@@ -309,6 +342,7 @@ module slp_port_dec
 
       if (own_new) begin
         own_q[rob_wr].term <= in_req.term;
+        own_q[rob_wr].save_end <= in_req.save_end;
         own_q[rob_wr].group <= 2'd0;
         own_q[rob_wr].group_last <= 2'(((in_req.op == SynBypass) ? in_req.count - 5'd1 : 5'd0) >> 2);
       end

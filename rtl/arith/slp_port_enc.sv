@@ -25,7 +25,10 @@ module slp_port_enc
     output slp_unit_t unit_o,
     output logic unit_valid_o,
     input logic unit_ready_i,
-    output logic snapshot_o,
+    output logic snap_valid_o,
+    output slp_snap_e snap_kind_o,
+    input logic snap_ready_i,
+    input logic snap_busy_i,
     output slp_resid_t resid_o,
     output logic avc_resid_valid_o,
     input logic avc_resid_ready_i,
@@ -82,6 +85,8 @@ module slp_port_enc
   logic bin_long;
   logic term_ends;
   logic term_zero;
+  logic term_save;
+  logic unused_save_done;
   logic [3:0] group_value;
   logic [15:0] echo_value;
 
@@ -112,7 +117,10 @@ module slp_port_enc
       .unit_o              (unit_o),
       .unit_valid_o        (unit_valid_o),
       .unit_ready_i        (unit_ready_i),
-      .snapshot_o          (snapshot_o),
+      .snap_valid_o        (snap_valid_o),
+      .snap_kind_o         (snap_kind_o),
+      .snap_ready_i        (snap_ready_i),
+      .snap_busy_i         (snap_busy_i),
       .resid_o             (resid_o),
       .avc_resid_valid_o   (avc_resid_valid_o),
       .avc_resid_ready_i   (avc_resid_ready_i),
@@ -152,6 +160,10 @@ module slp_port_enc
       .hold_i              (1'b0),
       .bad_value_i         (term_zero),
       .settled_i           (arith_idle_i),
+      .save_first_i        (term_save),
+      .save_start_i        (1'b0),
+      .save_idx_i          ('0),
+      .save_done_o         (unused_save_done),
       .walk_ok_i           (1'b1),
       .walk_accept_o       (unused_walk_accept),
       .rob_wr_o            (rob_wr),
@@ -170,6 +182,7 @@ module slp_port_enc
 
   assign bin_long = (in_req.op == SynBypass) && (in_req.count > 5'd4);
   assign term_ends = (in_req.op == SynTerminate) && (in_req.term != TermPcm) && in_req.value[0];
+  assign term_save = term_ends && (in_req.term == TermEndOfSlice) && in_req.save_end;
   assign term_zero = (in_req.op == SynTerminate) && (in_req.term == TermMustEnd) && !in_req.value[0];
   assign group_value = rem_valid ? rem_value_q[3:0] : in_req.value[3:0];
   assign rem_last = rem_valid && own_issue && bin_req_ready_i && (group_count <= 5'd4);
@@ -227,6 +240,7 @@ module slp_port_enc
   end
 
   assign unused_req = ^{in_req.tag, in_req.unit, in_req.resid, in_req.abort_code, in_req.snap,
-                        unused_running, unused_kill, unused_walk_accept, unused_upd_op};
+                        unused_running, unused_kill, unused_walk_accept, unused_upd_op,
+                        unused_save_done};
 
 endmodule

@@ -29,7 +29,10 @@ module slp_port_front
     output slp_unit_t unit_o,
     output logic unit_valid_o,
     input logic unit_ready_i,
-    output logic snapshot_o,
+    output logic snap_valid_o,
+    output slp_snap_e snap_kind_o,
+    input logic snap_ready_i,
+    input logic snap_busy_i,
     output slp_resid_t resid_o,
     output logic avc_resid_valid_o,
     input logic avc_resid_ready_i,
@@ -69,6 +72,10 @@ module slp_port_front
     input logic hold_i,
     input logic bad_value_i,
     input logic settled_i,
+    input logic save_first_i,
+    input logic save_start_i,
+    input logic [RobW-1:0] save_idx_i,
+    output logic save_done_o,
     input logic walk_ok_i,
     output logic walk_accept_o,
     output logic [RobW-1:0] rob_wr_o,
@@ -90,6 +97,12 @@ module slp_port_front
   localparam int unsigned InDepth = 2;
   localparam int unsigned RobCountW = $clog2(RobDepth + 1);
   localparam int unsigned ResidDepth = 4;
+
+  typedef enum logic [1:0] {
+    SnapNone,
+    SnapOffer,
+    SnapCopy
+  } snap_phase_e;
 
   typedef enum logic [2:0] {
     JobIdle,
@@ -159,11 +172,26 @@ module slp_port_front
   logic begin_d;
   logic job_end_q;
   logic job_end_d;
-  logic snapshot_d;
   slp_err_ev_t err_q;
   slp_err_ev_t err_d;
   logic [RobW-1:0] end_idx_q;
   logic [15:0] blocks_q;
+
+  // snapshot copy: offered to the context store, then held until its last beat is sent
+  snap_phase_e snap_phase_q;
+  slp_snap_e snap_kind_q;
+  logic [RobW-1:0] snap_idx_q;
+  logic snap_owed_q;
+  logic snap_end_q;
+  logic snap_first_q;
+  logic end_saved_q;
+  logic snap_idle;
+  logic snap_start;
+  logic snap_start_owed;
+  logic snap_start_first;
+  slp_snap_e snap_start_kind;
+  logic snap_done;
+  logic save_done;
 
   // later bypass groups of a request already taken from the input
   logic rem_valid_q;
@@ -260,7 +288,10 @@ module slp_port_front
   always_comb begin
     state_d = state_q;
     begin_d = 1'b0;
-    snapshot_d = 1'b0;
+    snap_start = 1'b0;
+    snap_start_owed = 1'b0;
+    snap_start_first = 1'b0;
+    snap_start_kind = in_req.snap;
     err_d = '0;
     in_pop = 1'b0;
     rob_push = 1'b0;
@@ -320,7 +351,7 @@ module slp_port_front
         end
 
         JobRunning: begin
-          if (hold_i) begin
+          if (hold_i || !snap_idle) begin
           end else if (in_req.op == SynBegin) begin
             // a begin inside a running job fails that job, then starts as usual
             err_d = '{valid: 1'b1, code: ErrRequest};
@@ -342,6 +373,19 @@ module slp_port_front
               in_pop = 1'b1;
               rob_push = 1'b1;
               err_d = '{valid: 1'b1, code: ErrTermValue};
+            end
+          end else if (save_first_i && !end_saved_q) begin
+            // the dependent-slice set is saved before the terminate bin that ends the job
+            if (rob_free && resid_open_q == '0 && settled_i) begin
+              if (job_cfg_i.save_en[SnapDep]) begin
+                snap_start = 1'b1;
+                snap_start_first = 1'b1;
+                snap_start_kind = SnapDep;
+              end else begin
+                in_pop = 1'b1;
+                rob_push = 1'b1;
+                err_d = '{valid: 1'b1, code: ErrSnapshotInvalid};
+              end
             end
           end else if (bin_op) begin
             own_issue = rob_free && (resid_open_q == '0) && own_ok_i;
@@ -380,12 +424,18 @@ module slp_port_front
               resid_push = 1'b1;
             end
           end else begin
-            // snapshot, after every earlier bin
+            // snapshot, after every earlier bin; answered once the copy is complete
             if (rob_free && resid_open_q == '0 && settled_i) begin
-              in_pop = 1'b1;
+              in_pop   = 1'b1;
               rob_push = 1'b1;
-              rob_push_entry.status = RspOk;
-              snapshot_d = 1'b1;
+              if (job_cfg_i.save_en[in_req.snap]) begin
+                rob_push_entry.done = 1'b0;
+                rob_push_entry.status = RspOk;
+                snap_start = 1'b1;
+                snap_start_owed = 1'b1;
+              end else begin
+                err_d = '{valid: 1'b1, code: ErrSnapshotInvalid};
+              end
             end
           end
         end
@@ -400,7 +450,7 @@ module slp_port_front
       endcase
     end
 
-    if (end_valid_i) begin
+    if (end_valid_i || save_done) begin
       state_d = JobEnding;
     end
 
@@ -423,6 +473,11 @@ module slp_port_front
       rob_d[upd_idx_i].value  = upd_value_i;
     end
 
+    // snapshot copy complete
+    if (snap_done && snap_owed_q) begin
+      rob_d[snap_idx_q].done = 1'b1;
+    end
+
     // residual blocks done
     if (walk_done && done_idx_valid && running && !drain_i) begin
       rob_d[done_idx].done = 1'b1;
@@ -436,7 +491,7 @@ module slp_port_front
       rob_d[end_idx_q].done = 1'b1;
       rob_d[end_idx_q].status = RspEnded;
     end
-    if (state_q == JobFailed && abort_seen_q && eng_idle_i) begin
+    if (state_q == JobFailed && abort_seen_q && eng_idle_i && snap_idle) begin
       job_end_d = 1'b1;
     end
 
@@ -585,7 +640,9 @@ module slp_port_front
       rem_valid_q <= rem_valid_d && !kill;
       rem_count_q <= rem_count_d;
       state_q <= state_d;
-      if (end_valid_i) begin
+      if (save_done) begin
+        end_idx_q <= snap_idx_q;
+      end else if (end_valid_i) begin
         end_idx_q <= end_idx_i;
       end
 
@@ -621,6 +678,65 @@ module slp_port_front
     end
   end
 
+  // snapshot copy
+  assign snap_idle = (snap_phase_q == SnapNone);
+  assign snap_done = (snap_phase_q == SnapCopy) && !snap_busy_i && !kill;
+  assign save_done = snap_done && snap_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_phase_q <= SnapNone;
+      snap_kind_q  <= SnapWpp;
+      snap_idx_q   <= '0;
+      snap_owed_q  <= 1'b0;
+      snap_end_q   <= 1'b0;
+      snap_first_q <= 1'b0;
+      end_saved_q  <= 1'b0;
+    end else begin
+      unique case (snap_phase_q)
+        SnapNone: begin
+          if (snap_start || save_start_i) begin
+            snap_phase_q <= SnapOffer;
+            snap_kind_q  <= save_start_i ? SnapDep : snap_start_kind;
+            snap_idx_q   <= save_start_i ? save_idx_i : rob_wr_q;
+            snap_owed_q  <= snap_start_owed;
+            snap_end_q   <= save_start_i;
+            snap_first_q <= snap_start_first;
+          end
+        end
+        SnapOffer: begin
+          // an offer not yet taken is withdrawn on abort or drain
+          if (kill) begin
+            snap_phase_q <= SnapNone;
+          end else if (snap_ready_i) begin
+            snap_phase_q <= SnapCopy;
+          end
+        end
+        default: begin
+          // a copy that has started always completes
+          if (!snap_busy_i) begin
+            snap_phase_q <= SnapNone;
+          end
+        end
+      endcase
+      if (kill) begin
+        snap_owed_q  <= 1'b0;
+        snap_end_q   <= 1'b0;
+        snap_first_q <= 1'b0;
+      end
+
+      if (snap_done && snap_first_q) begin
+        end_saved_q <= 1'b1;
+      end
+      if (own_new || kill || job_start_i) begin
+        end_saved_q <= 1'b0;
+      end
+    end
+  end
+
+  assign snap_valid_o = (snap_phase_q == SnapOffer);
+  assign snap_kind_o  = snap_kind_q;
+
   // stall cause of the cycle, first match wins
   always_comb begin
     stall_cause_o = '0;
@@ -631,7 +747,7 @@ module slp_port_front
         stall_cause_o.window = 1'b1;
       end else if (mem_wait_i) begin
         stall_cause_o.memory = 1'b1;
-      end else if (eng_init_i || state_q == JobStarting) begin
+      end else if (eng_init_i || state_q == JobStarting || !snap_idle) begin
         stall_cause_o.init = 1'b1;
       end else if (resid_open_q != '0) begin
         stall_cause_o.walk = 1'b1;
@@ -645,7 +761,7 @@ module slp_port_front
 
   assign begin_o = begin_q;
   assign job_end_o = job_end_q;
-  assign snapshot_o = snapshot_d;
+  assign save_done_o = save_done;
   assign err_o = err_q;
   assign blocks_o = blocks_q;
   assign req_o = in_req;
@@ -661,7 +777,7 @@ module slp_port_front
   assign upd_value_o = rob_q[upd_idx_i].value;
 
   assign idle_o = !in_valid && !rem_valid_q && (rob_count_q == '0) && !out_valid_q &&
-      (state_q != JobStarting);
+      (state_q != JobStarting) && snap_idle;
   assign wait_o = running &&
       ((out_valid_q && !syn_rsp_ready_i) || (!in_valid && !rem_valid_q && rob_count_q == '0));
 
@@ -677,6 +793,12 @@ module slp_port_front
   `SLP_ASSERT(done_has_block, walk_done && running && !drain_i |-> done_idx_valid)
   `SLP_ASSERT(resid_count_bounded, resid_open_q >= (ResidDepth + 1)'(resid_count))
   `SLP_ASSERT(update_owed, upd_valid_i |-> rob_count_q != '0)
+  `SLP_ASSERT(snap_hold, snap_valid_o && !snap_ready_i |=> snap_valid_o || abort_i || drain_i)
+  `SLP_ASSERT(snap_kind_stable, snap_valid_o && !snap_ready_i |=> $stable(snap_kind_o)
+                                || !snap_valid_o)
+  `SLP_ASSERT(snap_one_at_a_time, !(snap_start && save_start_i))
+  `SLP_ASSERT(save_after_terminate, save_start_i |-> snap_idle && running)
+  `SLP_ASSERT(no_issue_while_snap, !snap_idle |-> !own_issue && !walk_accept_o)
   `SLP_ASSERT(stall_one_cause, job_active_i ? $onehot(stall_cause_o) : (stall_cause_o == '0))
   `SLP_ASSERT_KNOWN(rsp_valid_known, syn_rsp_valid_o)
   `SLP_ASSERT_KNOWN(bin_valid_known, bin_req_valid_o)

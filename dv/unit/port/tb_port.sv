@@ -21,6 +21,7 @@ module port_env
     JobEarlyBegin,
     JobWrongBegin,
     JobWalkError,
+    JobSnapInvalid,
     JobKinds
   } job_kind_e;
 
@@ -97,7 +98,10 @@ module port_env
   slp_unit_t unit;
   logic unit_valid;
   logic unit_ready;
-  logic snapshot;
+  logic snap_valid;
+  slp_snap_e snap_kind;
+  logic snap_ready;
+  logic snap_busy;
   slp_resid_t resid;
   logic avc_resid_valid;
   logic avc_resid_ready;
@@ -158,7 +162,10 @@ module port_env
         .unit_o              (unit),
         .unit_valid_o        (unit_valid),
         .unit_ready_i        (unit_ready),
-        .snapshot_o          (snapshot),
+        .snap_valid_o        (snap_valid),
+        .snap_kind_o         (snap_kind),
+        .snap_ready_i        (snap_ready),
+        .snap_busy_i         (snap_busy),
         .resid_o             (resid),
         .avc_resid_valid_o   (avc_resid_valid),
         .avc_resid_ready_i   (avc_resid_ready),
@@ -214,7 +221,10 @@ module port_env
         .unit_o              (unit),
         .unit_valid_o        (unit_valid),
         .unit_ready_i        (unit_ready),
-        .snapshot_o          (snapshot),
+        .snap_valid_o        (snap_valid),
+        .snap_kind_o         (snap_kind),
+        .snap_ready_i        (snap_ready),
+        .snap_busy_i         (snap_busy),
         .resid_o             (resid),
         .avc_resid_valid_o   (avc_resid_valid),
         .avc_resid_ready_i   (avc_resid_ready),
@@ -262,6 +272,10 @@ module port_env
   int resid_count[NumJobs];
   int snapshot_count[NumJobs];
   int snapshots_seen[NumJobs];
+  slp_snap_e snap_exp_q[NumJobs][$];
+  logic [SnapKinds-1:0] save_ens[NumJobs];
+  int copies_done[NumJobs];
+  int snap_answered[NumJobs];
   int port_err_seen[NumJobs];
   slp_err_e port_err_code[NumJobs];
   bit failed_job[NumJobs];
@@ -444,8 +458,9 @@ module port_env
       req.op = SynBypass;
       req.count = 5'($urandom_range(1, 16));
     end else if (pick < 48) begin
-      req.op   = SynTerminate;
+      req.op = SynTerminate;
       req.term = ($urandom_range(0, 1) != 0) ? TermPcm : TermEndOfSlice;
+      req.save_end = 1'($urandom);
     end else if (pick < 54) begin
       req.op = SynRaw;
       req.count = 5'($urandom_range(0, 16));
@@ -467,7 +482,9 @@ module port_env
         req.resid.scan_idx = 2'($urandom_range(0, 2));
       end
     end else begin
-      req.op = SynSnapshot;
+      req.op   = SynSnapshot;
+      req.snap = slp_snap_e'($urandom_range(0, 1));
+      if (!save_ens[job][req.snap]) req.snap = slp_snap_e'(!req.snap);
     end
     return req;
   endfunction
@@ -528,13 +545,15 @@ module port_env
     int error_at;
     bit after;
     bit may;
+    bit end_invalid;
     logic [15:0] result;
 
     length = $urandom_range(4, 40);
     error_at = $urandom_range(1, length - 1);
     after = 0;
+    end_invalid = 0;
     may = (kinds[job] inside {JobHostAbort, JobWalkError, JobParserAbort, JobBadResid,
-                              JobEarlyBegin}) || (job == NumJobs - 1);
+                              JobEarlyBegin, JobSnapInvalid}) || (job == NumJobs - 1);
 
     if (kinds[job] == JobWrongBegin) begin
       req = make_req(SynBegin);
@@ -574,6 +593,17 @@ module port_env
             // the next job's begin arrives inside this job
             return;
           end
+          JobSnapInvalid: begin
+            // a snapshot of the disabled kind, or a segment end that saves a disabled set
+            if (!save_ens[job][SnapDep] && $urandom_range(0, 1) != 0) begin
+              end_invalid = 1;
+            end else begin
+              req = make_req(SynSnapshot);
+              req.snap = save_ens[job][SnapWpp] ? SnapDep : SnapWpp;
+              add(job, req, 0, 1, 0, '0);
+              after = 1;
+            end
+          end
           default: begin
           end
         endcase
@@ -586,7 +616,10 @@ module port_env
         if (req.op == SynTerminate) result[0] = 1'b0;
         if (req.op == SynTerminate && req.term == TermPcm) result[0] = 1'($urandom);
         if (Encoder) req.value = result;
-        if (req.op == SynSnapshot) snapshot_count[job]++;
+        if (req.op == SynSnapshot) begin
+          snapshot_count[job]++;
+          snap_exp_q[job].push_back(req.snap);
+        end
         if (req.op == SynResidual) resid_count[job]++;
         add(job, req, 1, 0, may, result);
       end
@@ -601,8 +634,21 @@ module port_env
         add(job, req, !Encoder, 1, 0, 16'd0);
         exp_q[$].must_abort = 1'b1;
         add_strays(job, $urandom_range(1, 3));
+      end else if (end_invalid) begin
+        req.term = TermEndOfSlice;
+        req.save_end = 1'b1;
+        req.value = 16'd1;
+        // the decoder decodes the bin before it finds the set disabled, the encoder sends nothing
+        add(job, req, !Encoder, 1, 0, 16'd1);
+        exp_q[$].must_abort = 1'b1;
+        add_strays(job, $urandom_range(1, 3));
       end else begin
         req.term = ($urandom_range(0, 1) != 0) ? TermMustEnd : TermEndOfSlice;
+        req.save_end = (req.term == TermEndOfSlice) && ($urandom_range(0, 1) != 0);
+        if (req.save_end) begin
+          snapshot_count[job]++;
+          snap_exp_q[job].push_back(SnapDep);
+        end
         if (Encoder) req.value = 16'd1;
         add(job, req, 1, kinds[job] == JobTrailError, may, 16'd1, RspEnded);
         if ($urandom_range(0, 2) == 0) add_strays(job, $urandom_range(1, 3));
@@ -659,6 +705,12 @@ module port_env
             end
           end else begin
             ok_responses++;
+            if (syn_rsp.op == SynSnapshot) begin
+              snap_answered[exp.job]++;
+              if (snap_answered[exp.job] > copies_done[exp.job]) begin
+                fail($sformatf("snapshot of job %0d answered before its copy completed", exp.job));
+              end
+            end
             if (exp.must_abort) begin
               fail($sformatf(
                    "%s answered %s in job %0d, expected RspAborted",
@@ -695,6 +747,14 @@ module port_env
 
   // stall causes: random engine and memory flags, priority checked against the port's handshakes
   int stall_cycles[7];
+  bit snap_copy;
+
+  // a copy holds the port from the cycle after it is taken to the first cycle without busy
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snap_copy <= 1'b0;
+    else if (snap_valid && snap_ready) snap_copy <= 1'b1;
+    else if (!snap_busy) snap_copy <= 1'b0;
+  end
 
   assign job_active = job_start || running;
 
@@ -718,7 +778,7 @@ module port_env
         if (bin_req_valid && bin_req_ready && !abort) want.issue = 1'b1;
         else if (eng_window) want.window = 1'b1;
         else if (mem_wait) want.memory = 1'b1;
-        else if (eng_init || job_start) want.init = 1'b1;
+        else if (eng_init || job_start || snap_valid || snap_copy) want.init = 1'b1;
         else want = stall_cause & slp_stall_t'{walk: 1'b1, syntax: 1'b1, default: 1'b0};
       end
       if (stall_cause != want || (job_active && !$onehot(stall_cause))) begin
@@ -752,6 +812,7 @@ module port_env
         job_start <= head_valid;
         job_cfg <= '0;
         job_cfg.standard <= stds[head_job];
+        job_cfg.save_en <= save_ens[head_job];
         job_cfg.tag <= tags[head_job];
       end
       if (job_start) begin
@@ -803,11 +864,55 @@ module port_env
           void'(walk_exp_q.pop_front());
         end
       end
-      if (snapshot) begin
-        if (!running) fail("snapshot without a job");
-        else snapshots_seen[run_job]++;
+      if (snap_valid && snap_ready) begin
+        if (!running) begin
+          fail("snapshot without a job");
+        end else begin
+          snapshots_seen[run_job]++;
+          if (!failed_job[run_job]) begin
+            if (snap_exp_q[run_job].size() == 0) fail("snapshot not requested");
+            else if (snap_kind != snap_exp_q[run_job].pop_front()) fail("snapshot kind");
+          end
+        end
         if (pend_q.size() != 0 || walk_busy) fail("snapshot with bins in flight");
       end
+    end
+  end
+
+  // context store side of a snapshot: takes an offer after a random delay, then stays busy
+  int snap_busy_left;
+  int snap_job;
+  bit snap_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_ready <= 1'b0;
+      snap_busy  <= 1'b0;
+      snap_busy_left = 0;
+    end else begin
+      if (snap_valid && snap_ready) begin
+        if (snap_busy) fail("snapshot offered while a copy is busy");
+        snap_busy_left = $urandom_range(1, 40);
+        snap_job = run_job;
+      end
+      if (snap_busy && snap_busy_left == 0) copies_done[snap_job]++;
+      snap_busy <= (snap_busy_left > 0);
+      if (snap_busy_left > 0) snap_busy_left--;
+      snap_ready <= ($urandom_range(0, 2) == 0);
+    end
+  end
+
+  // nothing later is carried out from an offer until the copy is done
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (snap_hold || snap_valid || snap_busy) begin
+        if (bin_req_valid && bin_req_ready) fail("engine request during a snapshot");
+        if (unit_valid && unit_ready) fail("unit during a snapshot");
+        if (avc_resid_valid || hevc_resid_valid) fail("block during a snapshot");
+      end
+      snap_hold = snap_valid || snap_busy;
+    end else begin
+      snap_hold = 0;
     end
   end
 
@@ -1117,6 +1222,10 @@ module port_env
       resid_count[j] = 0;
       snapshot_count[j] = 0;
       snapshots_seen[j] = 0;
+      copies_done[j] = 0;
+      snap_answered[j] = 0;
+      save_ens[j] = '1;
+      if (kinds[j] == JobSnapInvalid) save_ens[j] = ($urandom_range(0, 1) != 0) ? 2'b01 : 2'b10;
       port_err_seen[j] = 0;
       port_err_code[j] = ErrNone;
       failed_job[j] = 1'b0;
@@ -1158,6 +1267,7 @@ module port_env
         JobParserAbort: want = ErrParserAbort;
         JobBadResid, JobEarlyBegin: want = ErrRequest;
         JobMustEndZero: want = ErrTermValue;
+        JobSnapInvalid: want = ErrSnapshotInvalid;
         default: want = ErrNone;
       endcase
       if (want != ErrNone && (port_err_seen[j] != 1 || port_err_code[j] != want)) begin
@@ -1220,6 +1330,19 @@ module port_env
     $display("%s: stall cycles issue %0d, window %0d, memory %0d, init %0d, walk %0d, syntax %0d",
              Encoder ? "encoder" : "decoder", stall_cycles[0], stall_cycles[1], stall_cycles[3],
              stall_cycles[4], stall_cycles[5], stall_cycles[6]);
+    begin
+      int copies;
+      int invalid;
+      copies  = 0;
+      invalid = 0;
+      for (int j = 0; j < NumJobs; j++) begin
+        copies += copies_done[j];
+        if (kinds[j] == JobSnapInvalid) invalid++;
+      end
+      $display("%s: snapshot copies %0d, jobs with a disabled set %0d",
+               Encoder ? "encoder" : "decoder", copies, invalid);
+      if (copies == 0 || invalid == 0) fail("no snapshot copy or no disabled set");
+    end
     if (stall_cycles[0] == 0 || stall_cycles[1] == 0 || stall_cycles[3] == 0 ||
         stall_cycles[4] == 0 || stall_cycles[5] == 0 || stall_cycles[6] == 0) begin
       fail("a stall cause never showed");

@@ -68,8 +68,8 @@ about four minutes.
    * - ``port_dec``
      - ``slp_port_dec`` with ``slp_port_front``, as built
      - k-induction, depth 10, yices
-     - proved in 58 s; the task without a soft reset in the begin
-       handshake proved in 55 s; 6 covers reached by step 14
+     - proved in 21 s; the task without a soft reset in the begin
+       handshake proved in 21 s; 7 covers reached by step 14
    * - ``nbr``
      - ``slp_nbr`` with a model of the macro
      - k-induction, depth 10, yices
@@ -120,7 +120,10 @@ requester has in flight. The properties are these:
   accepted only while no walk result is in flight and a walk request only while
   no own result is, and a walk request reaches the engine unchanged;
 * ``stall_cause_o`` has exactly one bit set while ``job_active_i`` is high and
-  none otherwise.
+  none otherwise;
+* an offered snapshot stays offered until it is taken unless ``abort_i`` or
+  ``drain_i`` is high, and no engine request is accepted from the offer until
+  the copy is done.
 
 The contracts assumed of the neighbors are these:
 
@@ -145,7 +148,7 @@ every property. The ``exclude_start_drain`` task is kept as the proof of the
 other properties under the old assumption.
 
 Response values, status codes, ``cbf`` and ``sb_count``, the job end, errors,
-``blocks_o``, ``wait_o`` and snapshots are not covered. ``idle_o`` outside a
+``blocks_o``, ``wait_o`` and the snapshot kind are not covered. ``idle_o`` outside a
 drain is not checked either.
 
 Neighbor line buffer

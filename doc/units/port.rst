@@ -109,9 +109,9 @@ Requests
        ``sb_count`` at the walk's done pulse
      - the same
    * - ``SynSnapshot``
-     - ``snapshot_o`` for one cycle once no block is open and every own
-       engine request has its result; answered at once
-     - ``snapshot_o`` once no block is open and ``eng_idle_i`` is high
+     - a copy of kind ``snap`` (see Snapshots) once no block is open and
+       every own engine request has its result
+     - the same, once no block is open and ``arith_idle_i`` is high
    * - ``SynAbort``
      - ``ErrParserAbort``, answered ``RspAborted``
      - the same
@@ -179,6 +179,41 @@ job when its bin is 1.
 Requests that arrive after the ending terminate are answered ``RspAborted``,
 and a begin waits for ``job_end_o``.
 
+A ``TermEndOfSlice`` request with ``save_end`` and a bin of 1 saves the
+dependent-slice set (``SnapDep``) first. The decoder takes the copy after the
+result and pulses ``trail_check_o`` once the copy is done. The encoder takes
+it before the terminate bin is sent to the engine, once ``arith_idle_i`` is
+high. A bin of 0 or kind ``TermPcm`` saves nothing.
+
+Snapshots
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Port
+     - Meaning
+   * - ``snap_valid_o``
+     - a copy is offered; held until ``snap_ready_i``, and dropped only on
+       ``abort_i`` or ``drain_i``
+   * - ``snap_kind_o``
+     - ``SnapWpp`` or ``SnapDep``, stable while offered
+   * - ``snap_ready_i``
+     - the context store takes the copy
+   * - ``snap_busy_i``
+     - the copy runs; high from the cycle after it is taken until its last
+       beat is sent
+
+A copy whose kind has its ``job_cfg_i.save_en`` bit low is not offered. The
+port reports ``ErrSnapshotInvalid`` and answers the request ``RspAborted``,
+and the job fails as after any error. Otherwise the port raises
+``snap_valid_o`` in the cycle after the request leaves the input queue. From
+then until the first cycle in which ``snap_busy_i`` is low after the copy was
+taken, nothing else is carried out, and that cycle completes the request with
+``RspOk``. A copy that has been taken always runs to its end, even after an
+abort, and ``idle_o`` stays low and an aborted job does not end until it has.
+
 Errors and abort
 ----------------
 
@@ -216,7 +251,8 @@ Outputs for the job unit
      - Meaning
    * - ``idle_o``
      - no response is owed: the input queue, the reorder buffer and the
-       response register are empty, and no begin waits for ``job_start_i``
+       response register are empty, no begin waits for ``job_start_i`` and
+       no snapshot copy is offered or running
    * - ``wait_o``
      - a job runs and the port waits on the parser: a response is held by
        ``syn_rsp_ready_i`` low, or no request is queued and no response is
@@ -252,8 +288,8 @@ is zero. An assertion checks both.
      - ``mem_wait_i`` from ``slp_job`` (``wait_mem_o``)
    * - ``init``
      - ``eng_init_i`` (the decoder engine waits for its initial offset or
-       carries out a re-initialization after raw bits), or the cycle of
-       ``job_start_i``
+       carries out a re-initialization after raw bits), the cycle of
+       ``job_start_i``, or a snapshot copy offered or running
    * - ``walk``
      - a residual block is queued or being walked
    * - ``syntax``
@@ -316,3 +352,10 @@ is owed. Expected responses come from the test's own job scripts. The
 engine's window and initialization flags and the job unit's memory wait are
 driven at random, and the stall cause is checked against the priority above
 in every cycle, with ``walk`` and ``syntax`` checked only as the remainder.
+A model of the context store takes each offered copy after a random delay and
+stays busy for 1 to 40 cycles. The test checks the kind of every copy, that
+nothing is carried out from an offer to the end of its copy, that no engine
+result is outstanding when a copy is taken and that a snapshot is answered
+only after its copy. Jobs enable both kinds, except one job kind that enables
+one and sends a snapshot of the other or a segment end with ``save_end``,
+which must fail with ``ErrSnapshotInvalid``.

@@ -326,7 +326,7 @@ module slp_port_front
       end
     end else if (rem_valid_q) begin
       // later bypass groups of the request in flight
-      own_issue = running && own_ok_i;
+      own_issue = running && own_ok_i && snap_idle;
       if (own_issue && bin_req_ready_i) begin
         rem_count_d = rem_count_q - group_take;
         rem_valid_d = (rem_count_q > 5'd4);
@@ -603,7 +603,7 @@ module slp_port_front
   assign unit_o = in_req.unit;
 
   // bin request mux: the walk owns the engine while one of its blocks is open
-  assign walk_grant = running && !abort_i && (resid_open_q != '0) && walk_ok_i;
+  assign walk_grant = running && !abort_i && (resid_open_q != '0) && walk_ok_i && snap_idle;
   assign walk_valid = is_hevc ? hevc_bin_req_valid_i : avc_bin_req_valid_i;
 
   always_comb begin
@@ -681,7 +681,7 @@ module slp_port_front
   // snapshot copy
   assign snap_idle = (snap_phase_q == SnapNone);
   assign snap_done = (snap_phase_q == SnapCopy) && !snap_busy_i && !kill;
-  assign save_done = snap_done && snap_end_q;
+  assign save_done = snap_done && snap_end_q && running;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

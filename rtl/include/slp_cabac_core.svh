@@ -16,6 +16,8 @@
   logic units_wait;
   logic wait_mem;
   logic wait_syn;
+  logic stall_window;
+  slp_stall_t stall_cause;
 
   // tables and contexts
   logic tbl_load;
@@ -27,7 +29,6 @@
   slp_ctx_rd_t [3:0] ctx_rd;
   logic [3:0][StateW-1:0] ctx_state;
   slp_ctx_wr_t [1:0] ctx_wr;
-  logic snapshot;
   logic snap_valid;
   slp_snap_e snap_kind;
   logic snap_ready;
@@ -143,7 +144,3 @@
   );
 
   assign units_idle = bits_idle && arith_idle && avc_idle && hevc_idle;
-
-  // held off until the syntax port offers snapshots with a handshake
-  assign snap_valid = 1'b0;
-  assign snap_kind = SnapWpp;

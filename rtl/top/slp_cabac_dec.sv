@@ -26,8 +26,8 @@ module slp_cabac_dec
   logic bin_res_valid;
   slp_bin_req_t avc_bin_req;
   slp_bin_req_t hevc_bin_req;
-  logic stall_window;
   logic stall_forward;
+  logic stall_init;
   slp_rec_beat_t avc_rec;
   logic avc_rec_valid;
   logic avc_rec_ready;
@@ -60,15 +60,15 @@ module slp_cabac_dec
 
   slp_arith_dec u_arith (
       `include "slp_cabac_arith.svh"
-      .res_o          (bin_res),
-      .res_valid_o    (bin_res_valid),
-      .win_bits_i     (win_bits),
-      .win_count_i    (win_count),
-      .win_final_i    (win_final),
-      .win_take_o     (win_take),
-      .win_bitpos_i   (win_bitpos),
-      .stall_window_o (stall_window),
-      .stall_forward_o(stall_forward)
+      .res_o         (bin_res),
+      .res_valid_o   (bin_res_valid),
+      .win_bits_i    (win_bits),
+      .win_count_i   (win_count),
+      .win_final_i   (win_final),
+      .win_take_o    (win_take),
+      .win_bitpos_i  (win_bitpos),
+      .stall_window_o(stall_window),
+      .stall_init_o  (stall_init)
   );
 
   slp_port_dec u_port (
@@ -76,7 +76,8 @@ module slp_cabac_dec
       .trail_check_o  (trail_check),
       .trail_done_i   (trail_done),
       .bin_res_i      (bin_res),
-      .bin_res_valid_i(bin_res_valid)
+      .bin_res_valid_i(bin_res_valid),
+      .eng_init_i     (stall_init)
   );
 
   slp_avc_dec u_avc (
@@ -153,6 +154,7 @@ module slp_cabac_dec
   assign sout_valid = 1'b0;
   assign overflow = 1'b0;
   assign units_wait = wait_syn || bits_starved;
+  assign stall_forward = stall_cause.forward;
 
   `SLP_ASSERT(one_walk_writes, !(avc_rec_valid && hevc_rec_valid))
   `SLP_ASSERT_KNOWN(syn_rsp_valid_known, syn_rsp_valid_o)

@@ -26,10 +26,11 @@ module slp_cabac_enc
 
   slp_arith_enc u_arith (
       `include "slp_cabac_arith.svh"
-      .pack_o      (pack),
-      .pack_valid_o(pack_valid),
-      .pack_ready_i(pack_ready),
-      .stall_run_o (stall_run)
+      .pack_o        (pack),
+      .pack_valid_o  (pack_valid),
+      .pack_ready_i  (pack_ready),
+      .stall_run_o   (stall_run),
+      .stall_window_o(stall_window)
   );
 
   slp_bits_enc u_bits (

@@ -19,6 +19,7 @@ rtl/job/slp_job_fetch.sv
 rtl/job/slp_job_seq.sv
 rtl/job/slp_job_srst.sv
 rtl/job/slp_job_gate.sv
+rtl/job/slp_job_sets.sv
 rtl/job/slp_job.sv
 rtl/err/slp_err.sv
 rtl/ctx/slp_ctx_bank.sv

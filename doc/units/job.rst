@@ -5,7 +5,7 @@ Job control
 the interrupt, reads job descriptors, prepares each job, offers it to the
 syntax port, and writes a completion record when the job is over. Its bus
 side, ``slp_axi``, is described in the AXI4 master section. The unit is built
-from five blocks.
+from six blocks.
 
 .. list-table::
    :header-rows: 1
@@ -25,6 +25,8 @@ from five blocks.
      - soft reset sequencer, ``BUS_HANG``
    * - ``slp_job_gate``
      - packet gate on the job input stream (slice bytes or records)
+   * - ``slp_job_sets``
+     - kind and slot of each saved set in flight, for the completion flags
 
 Resets
 ------
@@ -399,13 +401,16 @@ stream can take the command in that cycle. The 32 beats of the set pass from
 ``wr_pending_o`` of the slot, so the job completes only after their B
 responses.
 
-A running job marks each kind that it took. A write error on the ``WrSnap``
-stream or a bus timeout charged to the job's slot, while the job runs,
-closes or waits in the completion queue, clears both marks, and the
-completion flags show the marks that are left. The error report names the
-stream but not the kind of the set, so a failed set of one kind also clears
-the flag of the other kind, which the interface specification would leave
-set.
+A running job marks each kind that it took, and the completion flags show
+the marks that are left when its record is written. ``slp_axi`` reports a
+failed burst by slot and stream only, so ``slp_job_sets`` keeps the kind and
+slot of every set in command order and follows the B responses of ID 11,
+two per set, which come back in that order. An error response clears the
+mark of its set's kind in the job of its slot, whether that job runs, closes
+or waits in the completion queue. A bus timeout charged to the slot clears
+both marks, because it names no stream. A burst that the timeout retires may
+still answer later and shift the order, which leaves the flags of later sets
+undefined until the host resets the engine, as it must after a timeout.
 
 Packet gate
 ~~~~~~~~~~~

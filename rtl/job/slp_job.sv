@@ -158,6 +158,9 @@ module slp_job
   logic [JobRing-1:0] wr_pending;
   slp_bus_err_t bus_err;
   logic snap_pending;
+  logic save_err_valid;
+  slp_snap_e save_err_kind;
+  logic [SlotW-1:0] save_err_slot;
   logic saved_read_ok;
   logic [SnapKinds-1:0] save_hit;
 
@@ -378,6 +381,9 @@ module slp_job
       .run_slot_o      (run_slot),
       .snap_take_i     (snap_take_i),
       .snap_kind_i     (snap_kind_i),
+      .save_err_valid_i(save_err_valid),
+      .save_err_kind_i (save_err_kind),
+      .save_err_slot_i (save_err_slot),
       .err_o           (err_o),
       .err_valid_i     (err_valid_i),
       .err_code_i      (err_code_i),
@@ -488,6 +494,21 @@ module slp_job
         slot: run_slot
     };
   end
+
+  slp_job_sets u_sets (
+      .clk_i      (clk_i),
+      .rst_ni     (eng_rst_ni),
+      .cmd_i      (snap_take_i),
+      .kind_i     (snap_kind_i),
+      .slot_i     (run_slot),
+      .b_valid_i  (axi_bvalid_i),
+      .b_ready_i  (axi_bready_o),
+      .b_id_i     (axi_bid_i),
+      .b_resp_i   (axi_bresp_i),
+      .err_valid_o(save_err_valid),
+      .err_kind_o (save_err_kind),
+      .err_slot_o (save_err_slot)
+  );
 
   // A saved set is read once no snapshot write is buffered or unanswered and the running job
   // can't write the set any more. Sets are 512-byte aligned, so equal addresses are the only

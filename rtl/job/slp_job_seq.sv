@@ -32,6 +32,9 @@ module slp_job_seq
     output logic [SlotW-1:0] run_slot_o,
     input logic snap_take_i,
     input slp_snap_e snap_kind_i,
+    input logic save_err_valid_i,
+    input slp_snap_e save_err_kind_i,
+    input logic [SlotW-1:0] save_err_slot_i,
     output slp_err_ev_t err_o,
     input logic err_valid_i,
     input slp_err_e err_code_i,
@@ -80,7 +83,7 @@ module slp_job_seq
     logic not_run;
     logic overflow;
     logic [SnapKinds-1:0] saved;
-    logic save_bad;
+    logic [SnapKinds-1:0] save_bad;
     slp_job_stats_t stats;
     logic [31:0] cycles;
   } entry_t;
@@ -104,10 +107,14 @@ module slp_job_seq
   logic cancel_done_q;
   logic out_cmd_pend_q;
   logic [SnapKinds-1:0] run_saved_q;
-  logic run_save_bad_q;
+  logic [SnapKinds-1:0] run_save_bad_q;
   slp_err_e start_err_q;
   logic offer_q;
+  logic kill_q;
   logic head_ready;
+  logic kill;
+  slp_err_e retire_code;
+  slp_err_e start_event;
 
   // closing job and completion queue
   logic cls_valid_q;
@@ -146,6 +153,10 @@ module slp_job_seq
   entry_t [QueueDepth-1:0] cq_merged;
 
   // bus events by slot
+  logic unused_stream;
+
+  assign unused_stream = ^bus_err_i.stream;
+
   function automatic slp_err_e slot_event(
       input logic [SlotW-1:0] slot, input logic bus_err, input logic bus_write,
       input logic [SlotW-1:0] bus_slot, input logic timeout, input logic [SlotW-1:0] timeout_slot);
@@ -167,18 +178,28 @@ module slp_job_seq
     return result;
   endfunction
 
-  // The error report names the stream but not the kind of a saved set, so a failed or timed-out
-  // snapshot write clears the written flags of both kinds.
-  function automatic logic save_event(input logic [SlotW-1:0] slot, input slp_bus_err_t bus_err,
-                                      input logic timeout, input logic [SlotW-1:0] timeout_slot);
-    return (bus_err.valid && bus_err.write && (bus_err.stream == 2'(WrSnap)) &&
-            (bus_err.slot == slot)) || (timeout && (timeout_slot == slot));
+  // A failed set clears the written flag of its kind. A timeout names no stream, so it clears
+  // both flags of its slot.
+  function automatic logic [SnapKinds-1:0] save_event(
+      input logic [SlotW-1:0] slot, input logic err_valid, input slp_snap_e err_kind,
+      input logic [SlotW-1:0] err_slot, input logic timeout, input logic [SlotW-1:0] timeout_slot);
+    logic [SnapKinds-1:0] bad;
+    bad = '0;
+    if (err_valid && (err_slot == slot)) begin
+      bad[err_kind] = 1'b1;
+    end
+    if (timeout && (timeout_slot == slot)) begin
+      bad = '1;
+    end
+    return bad;
   endfunction
 
-  logic run_save_event;
+  logic [SnapKinds-1:0] run_save_event;
   logic [SnapKinds-1:0] run_saved_d;
 
-  assign run_save_event = save_event(run_slot_q, bus_err_i, timeout_i, timeout_slot_i);
+  assign run_save_event = save_event(
+      run_slot_q, save_err_valid_i, save_err_kind_i, save_err_slot_i, timeout_i, timeout_slot_i
+  );
 
   always_comb begin
     run_saved_d = run_saved_q;
@@ -206,12 +227,20 @@ module slp_job_seq
   end
 
   // Once offered, the head stays offered until its begin arrives, because the port answers a
-  // begin one cycle after it sees head_valid_o.
+  // begin one cycle after it sees head_valid_o. A host abort with no job running withdraws the
+  // offer for a cycle and retires the head then, unless the begin that the port had already
+  // decided on arrives in that cycle, which starts the job with the abort as its first error.
   assign head_ready = gate && (fail_code == ErrNone) && bank_ok;
-  assign retire = gate && (fail_code != ErrNone) && !offer_q;
-  assign head_valid_o = (offer_q || head_ready) && !drain_i;
+  assign kill = abort_req_i && !run_valid_q && head_valid_o && !begin_i;
+  assign retire = (gate && (fail_code != ErrNone) && !offer_q && !kill_q) ||
+      (kill_q && !begin_i && !drain_i);
+  assign retire_code = kill_q ? ErrHostAbort : fail_code;
+  assign start_event = slot_event(
+      nx_slot_i, bus_err_i.valid, bus_err_i.write, bus_err_i.slot, timeout_i, timeout_slot_i
+  );
+  assign head_valid_o = (offer_q || head_ready) && !drain_i && !kill_q;
   assign head_tag_o = nx_cfg_i.tag;
-  assign start = begin_i && head_valid_o;
+  assign start = begin_i && (head_valid_o || kill_q);
   assign nx_take_o = start || retire;
   // A bus time-out of the running job ends it without the engine, whose lost data never
   // arrives; the port's own end, if it ever comes, is then ignored.
@@ -238,15 +267,17 @@ module slp_job_seq
       cancel_done_q <= 1'b0;
       out_cmd_pend_q <= 1'b0;
       run_saved_q <= '0;
-      run_save_bad_q <= 1'b0;
+      run_save_bad_q <= '0;
       start_err_q <= ErrNone;
       offer_q <= 1'b0;
+      kill_q <= 1'b0;
       cancel_q <= 1'b0;
       cancel_slot_q <= SlotNone;
       drop_q <= 1'b0;
     end else begin
       start_q  <= start;
       offer_q  <= head_valid_o && !start;
+      kill_q   <= kill && !drain_i;
       cancel_q <= 1'b0;
       drop_q   <= 1'b0;
       if (out_cmd_valid_o && out_cmd_ready_i) begin
@@ -262,10 +293,14 @@ module slp_job_seq
         cancel_done_q <= 1'b0;
         out_cmd_pend_q <= 1'b1;
         run_saved_q <= '0;
-        run_save_bad_q <= 1'b0;
-        start_err_q <= (nx_err_i != ErrNone) ? nx_err_i : slot_event(
-            nx_slot_i, bus_err_i.valid, bus_err_i.write, bus_err_i.slot, timeout_i, timeout_slot_i
-        );
+        run_save_bad_q <= '0;
+        if (nx_err_i != ErrNone) begin
+          start_err_q <= nx_err_i;
+        end else if (start_event != ErrNone) begin
+          start_err_q <= start_event;
+        end else begin
+          start_err_q <= (kill_q || abort_req_i) ? ErrHostAbort : ErrNone;
+        end
       end else if (run_valid_q) begin
         start_err_q <= ErrNone;
         if (run_cycles_q != '1) begin
@@ -274,7 +309,7 @@ module slp_job_seq
         overflow_seen_q <= overflow_seen_q || (overflow_i && !start_q);
         out_last_seen_q <= out_last_seen_q || out_last_i;
         run_saved_q <= run_saved_d;
-        run_save_bad_q <= run_save_bad_q || run_save_event;
+        run_save_bad_q <= run_save_bad_q | run_save_event;
         // slp_err still shows the previous job's error in the start cycle
         if (err_valid_i && !start_q && !cancel_done_q) begin
           cancel_done_q <= 1'b1;
@@ -342,8 +377,8 @@ module slp_job_seq
       slot_event(
         cls_q.slot, bus_err_i.valid, bus_err_i.write, bus_err_i.slot, timeout_i, timeout_slot_i)
     );
-    cls_merged.save_bad = cls_q.save_bad ||
-        save_event(cls_q.slot, bus_err_i, timeout_i, timeout_slot_i);
+    cls_merged.save_bad = cls_q.save_bad | save_event(cls_q.slot, save_err_valid_i, save_err_kind_i,
+                                                      save_err_slot_i, timeout_i, timeout_slot_i);
     push_entry = cls_merged;
     if ((push_entry.code == ErrNone) && push_entry.overflow) begin
       push_entry.code = ErrStreamOverflow;
@@ -373,7 +408,7 @@ module slp_job_seq
             not_run: 1'b0,
             overflow: overflow_seen_q || overflow_i,
             saved: run_saved_d,
-            save_bad: run_save_bad_q || run_save_event,
+            save_bad: run_save_bad_q | run_save_event,
             stats: stats_i,
             cycles: (run_cycles_q == '1) ? run_cycles_q : run_cycles_q + 1'b1
         };
@@ -383,12 +418,12 @@ module slp_job_seq
         cls_q <= '{
             slot: nx_slot_i,
             tag: nx_cfg_i.tag,
-            code: fail_code,
+            code: retire_code,
             err_pos: '0,
             not_run: 1'b1,
             overflow: 1'b0,
             saved: '0,
-            save_bad: 1'b0,
+            save_bad: '0,
             stats: '0,
             cycles: '0
         };
@@ -414,8 +449,9 @@ module slp_job_seq
         slot_event(
           cq_q[i].slot, bus_err_i.valid, bus_err_i.write, bus_err_i.slot, timeout_i, timeout_slot_i)
       );
-      cq_merged[i].save_bad = cq_q[i].save_bad ||
-          save_event(cq_q[i].slot, bus_err_i, timeout_i, timeout_slot_i);
+      cq_merged[i].save_bad = cq_q[i].save_bad |
+          save_event(cq_q[i].slot, save_err_valid_i, save_err_kind_i, save_err_slot_i, timeout_i,
+                     timeout_slot_i);
     end
   end
 
@@ -479,7 +515,7 @@ module slp_job_seq
                 flags:
                 8'(
                 {
-                  cq_merged[0].saved & {SnapKinds{!cq_merged[0].save_bad}},
+                  cq_merged[0].saved & ~cq_merged[0].save_bad,
                   cq_merged[0].not_run,
                   cq_merged[0].overflow,
                   cq_merged[0].code != ErrNone
@@ -536,7 +572,7 @@ module slp_job_seq
   assign cmpl_err_slot_o = hold_slot_q;
 
   `SLP_COVER(cmpl_ring_full_waiting, ring_full && cls_valid_q)
-  `SLP_ASSERT(begin_on_head, begin_i |-> head_valid_o)
+  `SLP_ASSERT(begin_on_head, begin_i |-> head_valid_o || kill_q)
   `SLP_ASSERT(offer_holds_job, offer_q |-> nx_valid_i && !run_valid_q)
   `SLP_ASSERT(end_while_running, job_end_i && !bus_hang_i |-> run_valid_q)
   `SLP_ASSERT(one_entry_source, !(run_end && retire))

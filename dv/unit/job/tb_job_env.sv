@@ -40,7 +40,7 @@ module tb_job_env
     bit pos_exact;
     bit skip_tag;
     bit skip_record_bytes;
-    bit save_fail;
+    bit [SnapKinds-1:0] save_fail;
   } job_t;
 
   typedef struct {
@@ -661,7 +661,7 @@ module tb_job_env
     j.pos_exact = 1'b0;
     j.skip_tag = 1'b0;
     j.skip_record_bytes = 1'b0;
-    j.save_fail = 1'b0;
+    j.save_fail = '0;
     return j;
   endfunction
 
@@ -888,9 +888,9 @@ module tb_job_env
     if (w[0][31:29] != '0) begin
       fail($sformatf("job %h: reserved flags %h", tag, w[0][31:24]));
     end
-    if (w[0][24+CmplFlagWppSaved+:SnapKinds] != ((not_run || j.save_fail || !u_eng.drove.exists(
+    if (w[0][24+CmplFlagWppSaved+:SnapKinds] != ((not_run || !u_eng.drove.exists(
             tag
-        )) ? '0 : u_eng.drove[tag].saved)) begin
+        )) ? '0 : u_eng.drove[tag].saved & ~j.save_fail)) begin
       fail($sformatf("job %h: saved-set flags %b", tag, w[0][24+CmplFlagWppSaved+:SnapKinds]));
     end
     case (kind)
@@ -1360,11 +1360,12 @@ module tb_job_env
     q.push_back(a);
     run_batch(q);
 
+    // an error response on the dependent-slice set clears its flag but not the wavefront one
     a = new_job();
-    give_sets(a, 2);
+    give_sets(a, 3);
     a.kind = ExpRunErr;
     a.code = ErrAxiWrite;
-    a.save_fail = 1'b1;
+    a.save_fail[SnapDep] = 1'b1;
     u_mem.add_region(a.save_addr[SnapDep] + 40'd256, a.save_addr[SnapDep] + 40'd271, 1'b0, 1'b1,
                      AxiRespSlvErr, 0, 1'b0);
     q = '{a};

@@ -117,9 +117,6 @@ found by review, with its reason.
   one-snapshot scheme (a snapshot kept in the idle bank for the next job, and
   `ErrSnapshotInvalid` when it is missing) that saved context sets in memory
   replaced. Both are being rewritten for saved sets.
-- The syntax port does not yet offer snapshots to the context store with the
-  `snap_valid` handshake, so the top levels hold the request low and no
-  top-level test takes a saved set yet.
 - Coverage: `make coverage` measures 99.8 % of lines and 98.7 % of branches
   after the listed exclusions (target 90 %), but three cover points of the
   test plan are not reached: eight reads and eight writes outstanding (the

@@ -210,7 +210,12 @@ job's output command was taken, no soft reset is in progress and
 
 Once offered, the job stays offered until ``begin_i`` or a soft reset, even
 if a head condition falls meanwhile, because the port answers a begin in the
-cycle after it sees ``head_valid_o``. ``begin_i`` is honored only while
+cycle after it sees ``head_valid_o``. A ``CTRL.ABORT`` write while no job runs and the
+head is offered, without ``begin_i`` in that cycle, withdraws the offer in
+the next cycle. If ``begin_i`` then arrives (the port had decided on it in
+the cycle of the abort), the job starts and ``ErrHostAbort`` is its first
+error, as for a begin and an abort in one cycle. Otherwise the job is retired
+in that cycle with ``ErrHostAbort``. ``begin_i`` is honored only while
 ``head_valid_o`` is high. ``head_tag_o`` always shows the tag of the next-job
 stage.
 
@@ -466,7 +471,8 @@ chains (used, missing, after a retired job, after a failed job), 70 random
 jobs with faults, unit errors and overflows, host abort (running, idle and
 during a completion write), read errors of the running job, the prefetched
 job (whose input must never reach the engine, with a clean job behind it),
-the descriptor and the initial states, write errors,
+the descriptor and the initial states, a host abort of a head job that is
+never begun, write errors,
 source priority in ``slp_err``, the watchdog budget and its wait exclusion,
 a full completion ring, a completion error and its retry, a soft reset in
 mid-traffic with an access through the reset, a slow slave (timeout and

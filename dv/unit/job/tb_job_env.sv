@@ -1596,6 +1596,26 @@ module tb_job_env
       fail($sformatf("abort and unit error not aligned (%0d, %0d)", abort_cycle, event_cycle));
     end
     collect(1);
+
+    // a host abort retires a head job that the parser never begins, and the next job runs
+    j = new_job();
+    j.kind = ExpNotRun;
+    j.code = ErrHostAbort;
+    u_eng.begins_enabled = 1'b0;
+    submit(j);
+    while (!head_valid) begin
+      @(posedge clk);
+    end
+    wait_cycles(40);
+    wr(RegCtrl, 32'(1 << CtrlAbort) | 32'(1 << CtrlEnable));
+    collect(1);
+    u_eng.begins_enabled = 1'b1;
+    if (u_eng.drove.exists(j.tag)) begin
+      fail("the aborted head job started");
+    end
+    j = new_job();
+    submit(j);
+    collect(1);
   endtask
 
   // watchdog budget, and waits that do not count

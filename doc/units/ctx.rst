@@ -121,6 +121,14 @@ of beat ``b``. One beat moves in each cycle in which the stream is ready, and
 copy is busy for exactly 32 cycles (``make unit-ctx``, which also times it),
 and the next copy can be taken in the cycle after the last beat.
 
+At the top level, a snapshot that finds the stream free holds the syntax
+port, from the previous response to the snapshot's response, for 35 cycles
+in the decoder and 39 in the encoder (test ``saved_wpp_dep``, seed 1). Of
+these, 33 are the copy with its handshake cycle. The encoder's port raises
+the request up to four cycles after the previous response, once its engine
+has committed the last bins, so it misses the 36 cycles of the interface
+specification by three.
+
 The beats are read from the bank flops, so the set holds every write made up
 to and including the cycle of the handshake. The syntax port carries out no
 later request while ``snap_busy_o`` is high, so nothing writes the active

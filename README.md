@@ -113,6 +113,10 @@ found by review, with its reason.
 - `make gate-sim` passes the smoke test on both netlists, but the
   testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
   they stay bound to signals that a netlist lacks.
+- A snapshot holds the encoder's syntax port for 39 cycles against the 36 of
+  the interface specification (the decoder takes 35): the encoder's port
+  raises the copy request up to four cycles after the previous response,
+  once its engine has committed the last bins.
 - `wavefront` and `err_snapshot` fail on both variants: they still drive the
   one-snapshot scheme (a snapshot kept in the idle bank for the next job, and
   `ErrSnapshotInvalid` when it is missing) that saved context sets in memory

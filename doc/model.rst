@@ -110,8 +110,10 @@ same script and ignores them, so one script drives both directions.
    * - Field
      - Meaning
    * - ``standard``, ``init_type``, ``slice_qp``, ``field_pic``,
-       ``sign_hiding``, ``init_snapshot``, ``zero_prefix``, ``tag``
+       ``sign_hiding``, ``init_saved``, ``zero_prefix``, ``tag``
      - descriptor fields, as in ``slp_desc_ctrl_t``; ``ctrl()`` packs them
+   * - ``init_addr``, ``wpp_addr``, ``dep_addr``, ``save_wpp``, ``save_dep``
+     - descriptor words 7 to 13; ``saved_words(desc)`` fills them in
    * - ``slice_capacity``
      - encoder output capacity in bytes, 0 for none
    * - ``record_capacity``
@@ -135,7 +137,7 @@ same script and ignores them, so one script drives both directions.
      - ``SynRegular``
    * - ``add_bypass(count, value)``
      - ``SynBypass``, bin ``j`` in ``value[j]``
-   * - ``add_terminate(kind, value)``
+   * - ``add_terminate(kind, value, save_end)``
      - ``SynTerminate``
    * - ``add_unit(unit)``
      - ``SynUnit``
@@ -143,8 +145,8 @@ same script and ignores them, so one script drives both directions.
      - ``SynResidual`` with ``blk.resid()``
    * - ``add_raw(count, value, align, reinit)``
      - ``SynRaw``, first bit in ``value[count-1]``
-   * - ``add_snapshot()``, ``add_abort(code)``
-     - ``SynSnapshot``, ``SynAbort``
+   * - ``add_snapshot(kind)``, ``add_abort(code)``
+     - ``SynSnapshot`` (``SnapWpp`` by default), ``SynAbort``
 
 ``records(beats)`` returns the encoder's input record stream for the
 script's blocks, and ``copy()`` a deep copy. ``blank(op)`` gives a request
@@ -218,31 +220,53 @@ return an ``slp_result``.
      - encoder direction on a given record stream, for record errors
    * - ``decode(job, bytes)``
      - decoder direction on escaped slice bytes
-   * - ``retire(job, encoder, code, bank_loaded)``
+   * - ``retire(job, encoder, code)``
      - a job that completes ``NotRun`` for a reason the model cannot see:
        ``CTRL.ABORT`` while it waits for its begin (``ErrHostAbort``, the
        default), a read error or invalid tables
    * - ``reset()``
-     - forgets both snapshots, as a reset of the engine does
+     - nothing, because a reset of the engine leaves saved sets in memory
    * - ``keep_trace``
      - when set, results carry every bin in ``bin_trace``
 
-A job whose descriptor fails its checks or whose snapshot is missing is not
-run (``not_run``), and every request of its script is answered
-``RspAborted``. The same holds for a retired job.
+A job whose descriptor fails its checks is not run (``not_run``), and every
+request of its script is answered ``RspAborted``. The same holds for a
+retired job. Neither writes a saved set.
 
-The encoder and the decoder each keep their own snapshot, and a snapshot
-serves the next job of the same direction. A job counts as the next one
-when its begin is accepted, so a ``NotRun`` job in between leaves the
-snapshot to the job after it. The exception is a ``NotRun`` job that selects
-the table image and whose initial states were read into the idle bank,
-because they replace the snapshot. ``retire`` assumes that they were, except
-for ``ErrDesc``, and ``bank_loaded`` set to 0 tells it otherwise (a read
-error on the descriptor). Validity is settled when the taking job ends on
-the syntax port. Only a job that ends at a terminate bin of 1 of an end kind
-without an error leaves a valid snapshot. An encoder overflow is not such
-an error, because the job runs to its end. A job whose script stops early,
-whose trailing check fails or that is cut by ``cut_code`` leaves none.
+Saved sets
+~~~~~~~~~~
+
+The model holds a sparse byte memory of saved sets for each direction
+(``enc_sets`` and ``dec_sets``). The testbench runs a script through the
+encoder for its bytes and then through the decoder, and with one memory a
+job that overwrites the set it starts from would find its own set at the
+second run. A job with ``init_saved``
+starts from the 512 bytes at ``init_addr`` with bit 7 dropped, and bytes
+never written read as 0. Every snapshot of a kind that the job enables is
+recorded with its address and the whole bank, and written to memory in
+request order when the job ends, also when an error ends the job after the
+snapshot. A job therefore sees every set of the jobs before it, which is
+what the engine's ordering of saved-set reads behind pending writes
+guarantees. A snapshot of a kind that the job does not enable is
+``ErrSnapshotInvalid`` of the request. A ``TermEndOfSlice`` request with
+``save_end`` whose bin is 1 takes a ``SnapDep`` snapshot before the trailing
+check, so a trailing error keeps the set. ``save_end`` on any other
+terminate is ignored. The descriptor checks include the 512-byte alignment
+of the init address when ``init_saved`` is set and of each enabled save
+address.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Method
+     - Action
+   * - ``preload_set(addr, bytes)``
+     - memory content of both directions that a host wrote itself
+   * - ``read_set(encoder, addr)``, ``set_byte(encoder, addr)``
+     - a set as a restoring job would read it, and one stored byte
+   * - ``clear_sets()``
+     - forgets the memory of both directions
 
 .. list-table:: ``slp_result`` fields
    :header-rows: 1
@@ -272,14 +296,19 @@ whose trailing check fails or that is cut by ``cut_code`` leaves none.
    * - ``ctx_init``, ``ctx_after_block``, ``ctx_final``
      - context bank at the start, after every completed block, and at the
        end
-   * - ``snapshot_valid``, ``snapshot``
-     - the snapshot the job leaves; ``snapshot_valid`` is 0 when the job
-       leaves none
+   * - ``saved``, ``wpp_written``, ``dep_written``
+     - the sets the job wrote (``slp_saved_set``: kind, address and bank,
+       with ``image(bytes)`` giving the 512 bytes), and completion flags
+       [27] and [28]
    * - ``bin_trace``
      - every bin as ``slp_bin_t`` (kind, context, value)
 
 ``stats()`` and ``cmpl(tag)`` pack the counts as ``slp_job_stats_t`` and as
-the completion record without the cycle count. Terminate bins and blocks
+the completion record without the cycle count. ``saved_write_error(kind)``
+applies an error response to a set of that kind, which the model cannot
+see: the flag of the kind is cleared, and the code becomes ``ErrAxiWrite``
+unless the job already failed. ``saved_by_addr(last)`` gives the last set
+written to each address, which memory holds after the job. Terminate bins and blocks
 saturate at 65535 there, while the result fields keep the full counts.
 
 Responses
@@ -388,7 +417,10 @@ constructor, so a seed gives the same jobs in every simulator.
    * - ``avc_job(tag)``, ``hevc_job(tag)``, ``random_job(tag)``
      - whole scripts mixing syntax bins, bypass groups, unit requests,
        residual blocks of every size and component, I_PCM and pcm_flag
-       paths with raw bytes, snapshots and end_of_slice_flag bins
+       paths with raw bytes, snapshots and end_of_slice_flag bins; each
+       snapshot enables its kind in the descriptor and leaves the address
+       to the host, and a job that enables ``SnapDep`` may set
+       ``save_end`` on its final ``TermEndOfSlice``
    * - ``hevc_throughput_job(blocks, tag, sign_hiding)``
      - the throughput workload: H.265 16x16 and 32x32 luma blocks at QP 22
    * - ``corner_last_final(log2_size, c_idx, scan_idx, sign_hiding)``
@@ -444,8 +476,9 @@ Self-test
 
 ``dv/model/model_selftest.sv`` checks the model against the thesis rows and
 the standards' formulas, round-trips random jobs of both standards through
-the encoder and the decoder, and runs the corner blocks, the prefix limits,
-damaged slices, request errors and snapshots. It also covers these rules:
+the encoder and the decoder (saved sets included), and runs the corner
+blocks, the prefix limits, damaged slices and request errors. It also covers
+these rules:
 
 .. list-table::
    :header-rows: 1
@@ -468,10 +501,15 @@ damaged slices, request errors and snapshots. It also covers these rules:
    * - ``retire_checks``
      - ``CTRL.ABORT`` on a ready head job through ``retire`` and through a
        script without its begin
-   * - ``snapshot_sequence_checks``
-     - ``NotRun`` jobs in between, retired table-image jobs, the last of
-       several snapshots, errors after a snapshot, stopped and cut scripts,
-       and an overflowed snapshot source
+   * - ``saved_set_checks``
+     - a set equals the bank at its snapshot and restores the next job, as
+       often as it is used; bit 7 dropped on reading and unused contexts
+       passed through; ``save_end`` on a bin of 1 only, also when
+       ``SAVE_DEP`` is off (``ErrSnapshotInvalid``) and before a trailing
+       error; snapshots of a kind not enabled; errors after a snapshot;
+       the last of several snapshots; both kinds at one point; ``NotRun``
+       jobs in between; a job overwriting its own init set; an H.264 chain;
+       the alignment checks; ``saved_write_error``
 
 It takes ``+seed=N`` (1) and ``+jobs=N`` (200) and ends with a line
 ``N passed, N failed``.

@@ -274,6 +274,12 @@ module model_selftest;
     check(enc.stream_bytes == dec.stream_bytes && enc.stream_bytes == enc.bytes.size(), $sformatf(
           "%s byte counts", name));
     check(same_beats(enc.records, dec.records), $sformatf("%s records", name));
+    same = enc.saved.size() == dec.saved.size() && enc.wpp_written == dec.wpp_written
+        && enc.dep_written == dec.dep_written;
+    foreach (enc.saved[i])
+      if (same && (enc.saved[i].kind != dec.saved[i].kind || enc.saved[i].addr != dec.saved[i].addr
+          || enc.saved[i].bank != dec.saved[i].bank)) same = 0;
+    check(same, $sformatf("%s saved sets", name));
   endtask
 
   task automatic random_round_trips();
@@ -551,10 +557,10 @@ module model_selftest;
     job.add_regular(HevcSplitCu, 1);
     job.add_terminate(TermMustEnd, 1);
     enc = model.encode(job);
-    extra = new(job.blank(SynBegin));
+    extra = item_of(job.blank(SynBegin));
     extra.req.tag = 12;
     job.items.push_front(extra);
-    extra = new(job.blank(SynRegular));
+    extra = item_of(job.blank(SynRegular));
     job.items.push_front(extra);
     dec = model.decode(job, enc.bytes);
     check(
@@ -576,158 +582,281 @@ module model_selftest;
     check(dec.err == ErrParserAbort && dec.rsp[2].status == RspAborted, "parser abort");
   endtask
 
-  task automatic snapshot_checks();
-    slp_gen gen;
-    slp_model enc_model;
-    slp_model dec_model;
-    slp_job first;
-    slp_job second;
-    slp_item snapshot;
-    slp_result enc;
-    slp_result dec;
+  function automatic slp_item item_of(slp_syn_req_t req);
+    slp_item item;
+    item = new(req);
+    return item;
+  endfunction
 
-    gen = new(seed + 3);
-    enc_model = new();
-    dec_model = new();
-    first = gen.hevc_job(20);
-    snapshot = new(first.blank(SynSnapshot));
-    first.items.insert(first.items.size() - 1, snapshot);
-    round_trip(enc_model, dec_model, first, "snapshot source");
-    second = gen.hevc_job(21);
-    second.init_saved = 1;
-    foreach (second.items[i])
-      if (second.items[i].req.op == SynSnapshot) second.items[i].req.op = SynUnit;
-    round_trip(enc_model, dec_model, second, "snapshot user");
-    enc = enc_model.encode(second);
-    check(enc.err == ErrSnapshotInvalid && enc.not_run, "second snapshot use refused");
-    enc.bytes.push_back(8'h80);
-    dec = dec_model.decode(second, enc.bytes);
-    check(dec.err == ErrSnapshotInvalid && dec.not_run, "decoder refuses a missing snapshot");
-  endtask
+  // a generated job with its own snapshots and save flags taken out
+  function automatic void plain(slp_job job);
+    foreach (job.items[i]) begin
+      if (job.items[i].req.op == SynSnapshot) job.items[i].req.op = SynUnit;
+      job.items[i].req.save_end = 0;
+    end
+    job.save_wpp = 0;
+    job.save_dep = 0;
+  endfunction
 
-
-  // an H.265 job with a snapshot just before its final terminate
-  function automatic slp_job snapshot_source(slp_gen gen, int unsigned tag);
+  // an H.265 job with a snapshot of the given kind just before its final terminate
+  function automatic slp_job saving_job(slp_gen gen, int unsigned tag, slp_snap_e kind,
+                                        longint unsigned addr);
     slp_job job;
+    slp_syn_req_t req;
     slp_item item;
     job = gen.hevc_job(tag);
-    item = new(job.blank(SynSnapshot));
+    plain(job);
+    if (kind == SnapWpp) begin
+      job.save_wpp = 1;
+      job.wpp_addr = addr;
+    end else begin
+      job.save_dep = 1;
+      job.dep_addr = addr;
+    end
+    req = job.blank(SynSnapshot);
+    req.snap = kind;
+    item = new(req);
     job.items.insert(job.items.size() - 1, item);
     return job;
   endfunction
 
-  function automatic slp_job snapshot_user(slp_gen gen, int unsigned tag);
+  // an H.265 job initialized from the set at addr, taking no snapshot
+  function automatic slp_job restoring_job(slp_gen gen, int unsigned tag, longint unsigned addr);
     slp_job job;
     job = gen.hevc_job(tag);
+    plain(job);
     job.init_saved = 1;
-    foreach (job.items[i]) if (job.items[i].req.op == SynSnapshot) job.items[i].req.op = SynUnit;
+    job.init_addr = addr;
     return job;
   endfunction
 
-  // which jobs leave a snapshot, and which job it serves
-  task automatic snapshot_sequence_checks();
+  function automatic bit holds_set(slp_model model, bit encoder, longint unsigned addr,
+                                   slp_bank_t bank);
+    for (int unsigned c = 0; c < NumCtx; c++)
+      if (model.set_byte(encoder, addr + c) != {1'b0, bank[c]}) return 0;
+    return 1;
+  endfunction
+
+  // sets written to memory, restored from it, and the completion flags
+  task automatic saved_set_checks();
     slp_gen gen;
     slp_model enc_model;
     slp_model dec_model;
     slp_job source;
-    slp_job between;
     slp_job user;
     slp_result enc;
     slp_result dec;
-    slp_result used_enc;
-    slp_result used_dec;
-    byte unsigned bytes[$];
-    slp_item item;
+    slp_result used;
+    slp_cmpl_t cmpl;
+    byte unsigned image[$];
+    slp_bank_t bank;
+    bit same;
 
-    gen = new(seed + 7);
+    gen = new(seed + 3);
     enc_model = new();
     dec_model = new();
 
-    // a job refused by its descriptor check in between counts as following
-    source = snapshot_source(gen, 70);
+    // a wavefront set is the bank at the snapshot, and the next job starts from it
+    source = saving_job(gen, 20, SnapWpp, 40'h10_0000);
+    round_trip(enc_model, dec_model, source, "wavefront source");
     enc = enc_model.encode(source);
     dec = dec_model.decode(source, enc.bytes);
-    check(enc.ok() && dec.ok() && enc.snapshot_valid && dec.snapshot_valid, "snapshot source runs");
-    between = gen.hevc_job(71);
-    between.init_type = 3;
-    check(enc_model.encode(between).err == ErrDesc
-          && dec_model.decode(between, enc.bytes).err == ErrDesc, "descriptor failure in between");
-    user = snapshot_user(gen, 72);
-    used_enc = enc_model.encode(user);
-    used_dec = dec_model.decode(user, used_enc.bytes);
-    check(used_enc.ok() && used_dec.ok() && used_enc.ctx_init == enc.snapshot
-          && used_dec.ctx_init == dec.snapshot && used_enc.ctx_init == used_dec.ctx_init,
-          "snapshot crosses a NotRun job");
+    cmpl = dec.cmpl(source.tag);
+    check(enc.saved.size() == 1 && dec.saved.size() == 1 && enc.saved[0].kind == SnapWpp
+          && enc.saved[0].addr == 40'h10_0000 && enc.saved[0].bank == enc.ctx_final
+          && dec.saved[0].bank == dec.ctx_final, "wavefront set is the bank at the snapshot");
+    check(cmpl.flags[CmplFlagWppSaved] && !cmpl.flags[CmplFlagDepSaved] && !cmpl.flags[CmplFlagError],
+          "wavefront flag in the completion record");
+    check(holds_set(enc_model, 1, 40'h10_0000, enc.ctx_final)
+          && holds_set(dec_model, 0, 40'h10_0000, dec.ctx_final), "set bytes in memory");
+    bank = enc.ctx_final;
+    user = restoring_job(gen, 21, 40'h10_0000);
+    round_trip(enc_model, dec_model, user, "wavefront user");
+    enc = enc_model.encode(user);
+    dec = dec_model.decode(user, enc.bytes);
+    check(enc.ctx_init == bank && dec.ctx_init == enc.ctx_init
+          && !enc.wpp_written && !enc.dep_written, "restoring job starts from the set");
 
-    // a retired snapshot job in between leaves the snapshot where it was
-    source = snapshot_source(gen, 73);
-    enc = enc_model.encode(source);
-    between = snapshot_user(gen, 74);
-    void'(enc_model.retire(between, 1));
-    between = snapshot_user(gen, 75);
-    between.items[0].req.tag = 16'd0;
-    between.cut_code = ErrHostAbort;
-    check(enc_model.encode(between).not_run, "snapshot job aborted before its begin");
-    used_enc = enc_model.encode(snapshot_user(gen, 76));
-    check(used_enc.ok() && used_enc.ctx_init == enc.snapshot, "snapshot crosses retired snapshot jobs");
+    // a set restores as often as it is used, because nothing consumes it
+    enc = enc_model.encode(restoring_job(gen, 22, 40'h10_0000));
+    check(enc.ok() && enc.ctx_init == bank, "a set restores twice");
 
-    // a table-image job that was prepared before it was retired overwrote the snapshot
-    source = snapshot_source(gen, 77);
-    enc = enc_model.encode(source);
-    void'(enc_model.retire(gen.hevc_job(78), 1, ErrTablesInvalid));
-    used_enc = enc_model.encode(snapshot_user(gen, 79));
-    check(used_enc.err == ErrSnapshotInvalid && used_enc.not_run, "prepared table job overwrites");
-    source = snapshot_source(gen, 80);
-    enc = enc_model.encode(source);
-    void'(enc_model.retire(gen.hevc_job(81), 1, ErrAxiRead, 0));
-    used_enc = enc_model.encode(snapshot_user(gen, 82));
-    check(used_enc.ok(), "a table job lost with its descriptor read leaves the snapshot");
+    // bit 7 is dropped on reading, and contexts that no bin uses pass through unchanged
+    image.delete();
+    for (int unsigned c = 0; c < NumCtx; c++) image.push_back(8'(gen.next()));
+    enc_model.preload_set(40'h20_0000, image);
+    dec_model.preload_set(40'h20_0000, image);
+    user = restoring_job(gen, 23, 40'h20_0000);
+    user.save_dep = 1;
+    user.dep_addr = 40'h20_0200;
+    void'(user.items.pop_back());
+    user.add_terminate(TermEndOfSlice, 1, 1);
+    enc = enc_model.encode(user);
+    dec = dec_model.decode(user, enc.bytes);
+    same = 1;
+    for (int unsigned c = 0; c < NumCtx; c++) if (enc.ctx_init[c] != image[c][6:0]) same = 0;
+    check(enc.ok() && dec.ok() && same && dec.ctx_init == enc.ctx_init, "bit 7 ignored on reading");
+    same = 1;
+    for (int unsigned c = HevcNumCtx; c < NumCtx; c++)
+      if (dec.saved.size() != 1 || dec.saved[0].bank[c] != image[c][6:0]) same = 0;
+    check(same && holds_set(dec_model, 0, 40'h20_0200, dec.ctx_final),
+          "unused contexts are saved as restored");
 
-    // the last of several snapshot requests counts
-    source = snapshot_source(gen, 83);
-    item = new(source.blank(SynSnapshot));
-    source.items.insert(2, item);
+    // save_end saves the dependent-slice set at the end; a terminate of 0 and the other
+    // kinds do not
+    check(dec.saved.size() == 1 && dec.saved[0].kind == SnapDep && dec.dep_written
+          && !dec.wpp_written && dec.rsp[dec.rsp.size()-1].status == RspEnded,
+          "save_end saves the dependent-slice set");
+    source = gen.hevc_job(24);
+    plain(source);
+    source.save_dep = 1;
+    source.dep_addr = 40'h20_0400;
+    foreach (source.items[i]) if (source.items[i].req.op == SynTerminate) source.items[i].req.save_end = 1;
+    source.items[source.items.size()-1].req.term = TermMustEnd;
     enc = enc_model.encode(source);
-    used_enc = enc_model.encode(snapshot_user(gen, 84));
-    check(used_enc.ok() && used_enc.ctx_init == enc.ctx_final, "last snapshot request counts");
+    check(enc.ok() && enc.saved.size() == 0 && !enc.dep_written,
+          "save_end on a terminate of 0 or of TermMustEnd saves nothing");
 
-    // a run that ends with an error leaves none, also after the terminate
-    source = snapshot_source(gen, 85);
+    // save_end without the kind enabled is ErrSnapshotInvalid on the terminate
+    source = saving_job(gen, 25, SnapWpp, 40'h20_0600);
+    void'(source.items.pop_back());
+    source.add_terminate(TermEndOfSlice, 1, 1);
     enc = enc_model.encode(source);
-    bytes = enc.bytes;
-    bytes.push_back(8'h01);
-    dec = dec_model.decode(source, bytes);
-    check(dec.err == ErrTrailing && !dec.snapshot_valid, "trailing error drops the snapshot");
-    user = snapshot_user(gen, 86);
-    used_enc = enc_model.encode(user);
-    check(used_enc.ok() && dec_model.decode(user, used_enc.bytes).err == ErrSnapshotInvalid,
-          "snapshot user after a trailing error");
+    dec = dec_model.decode(source, enc.bytes);
+    check(enc.err == ErrSnapshotInvalid && dec.err == ErrSnapshotInvalid && !dec.not_run
+          && dec.rsp[dec.rsp.size()-1].status == RspAborted && dec.wpp_written
+          && dec.saved.size() == 1, "save_end without SAVE_DEP");
 
-    source = snapshot_source(gen, 87);
-    item = new(source.blank(SynAbort));
-    source.items.insert(source.items.size() - 1, item);
+    // a trailing error after save_end keeps the set
+    source = saving_job(gen, 26, SnapDep, 40'h20_0800);
+    void'(source.items.pop_back());
+    foreach (source.items[i]) if (source.items[i].req.op == SynSnapshot) source.items[i].req.op = SynUnit;
+    source.add_terminate(TermEndOfSlice, 1, 1);
     enc = enc_model.encode(source);
-    check(enc.err == ErrParserAbort && !enc.snapshot_valid, "parser abort after a snapshot");
-    check(enc_model.encode(snapshot_user(gen, 88)).err == ErrSnapshotInvalid,
-          "snapshot user after an aborted job");
+    image = enc.bytes;
+    image.push_back(8'h01);
+    dec = dec_model.decode(source, image);
+    check(dec.err == ErrTrailing && dec.dep_written && holds_set(dec_model, 0, 40'h20_0800,
+          dec.ctx_final), "trailing error after save_end keeps the set");
 
-    // jobs that never end on the syntax port leave none either
-    for (int c = 0; c < 3; c++) begin
-      source = snapshot_source(gen, 89 + c);
-      void'(source.items.pop_back());
-      source.cut_code = (c == 0) ? ErrNone : (c == 1) ? ErrRequest : ErrHostAbort;
+    // a snapshot of a kind the descriptor does not enable
+    for (int k = 0; k < 2; k++) begin
+      source = saving_job(gen, 27 + k, k ? SnapDep : SnapWpp, 40'h30_0000);
+      source.save_wpp = k;
+      source.save_dep = !k;
+      source.wpp_addr = 40'h30_0000;
+      source.dep_addr = 40'h30_0000;
+      user = source.copy();
+      user.save_wpp = 1;
+      user.save_dep = 1;
+      dec = dec_model.decode(source, enc_model.encode(user).bytes);
       enc = enc_model.encode(source);
-      check(!enc.snapshot_valid && enc_model.encode(snapshot_user(gen, 92 + c)).err
-            == ErrSnapshotInvalid, $sformatf("stopped snapshot source, cut %0d", c));
+      check(enc.err == ErrSnapshotInvalid && dec.err == ErrSnapshotInvalid && !dec.not_run
+            && dec.err_item == int'(source.items.size()) - 2
+            && dec.rsp[source.items.size()-2].status == RspAborted
+            && dec.rsp[source.items.size()-1].status == RspAborted
+            && dec.saved.size() == 0 && !dec.wpp_written && !dec.dep_written,
+            $sformatf("snapshot of kind %0d not enabled (%s %s item %0d of %0d, %0d sets)", k,
+                      enc.err.name(), dec.err.name(), dec.err_item, source.items.size(),
+                      dec.saved.size()));
     end
 
-    // an overflow does not end the run with an error, so its snapshot stays
-    source = snapshot_source(gen, 95);
-    source.slice_capacity = 1;
+    // an error after a snapshot still writes the set
+    source = saving_job(gen, 29, SnapWpp, 40'h30_0200);
+    source.items.insert(source.items.size() - 1, item_of(source.blank(SynAbort)));
     enc = enc_model.encode(source);
-    check(enc.err == ErrStreamOverflow && enc.snapshot_valid, "overflowed job keeps its snapshot");
-    used_enc = enc_model.encode(snapshot_user(gen, 96));
-    check(used_enc.ok() && used_enc.ctx_init == enc.snapshot, "snapshot after an overflow");
+    check(enc.err == ErrParserAbort && enc.wpp_written && holds_set(enc_model, 1, 40'h30_0200,
+          enc.ctx_final), "parser abort after a snapshot");
+
+    // several snapshots: each is written, memory holds the last
+    source = saving_job(gen, 30, SnapWpp, 40'h30_0400);
+    source.items.insert(1, item_of(source.blank(SynSnapshot)));
+    enc = enc_model.encode(source);
+    check(enc.ok() && enc.saved.size() == 2 && enc.saved[1].bank == enc.ctx_final
+          && holds_set(enc_model, 1, 40'h30_0400, enc.ctx_final), "the last snapshot stays");
+
+    // both kinds at one point, to their own addresses
+    source = saving_job(gen, 31, SnapWpp, 40'h30_0600);
+    source.save_dep = 1;
+    source.dep_addr = 40'h30_0800;
+    source.items.insert(source.items.size() - 1, item_of(source.blank(SynSnapshot)));
+    source.items[source.items.size()-2].req.snap = SnapDep;
+    enc = enc_model.encode(source);
+    cmpl = enc.cmpl(source.tag);
+    check(enc.ok() && enc.saved.size() == 2 && cmpl.flags[CmplFlagWppSaved]
+          && cmpl.flags[CmplFlagDepSaved] && holds_set(enc_model, 1, 40'h30_0600, enc.ctx_final)
+          && holds_set(enc_model, 1, 40'h30_0800, enc.ctx_final), "both kinds at one point");
+
+    // jobs that never run write nothing
+    source = saving_job(gen, 32, SnapWpp, 40'h40_0000);
+    enc = enc_model.encode(source);
+    bank = enc.ctx_final;
+    user = saving_job(gen, 33, SnapWpp, 40'h40_0000);
+    user.init_type = 3;
+    check(enc_model.encode(user).err == ErrDesc, "descriptor failure in between");
+    void'(enc_model.retire(saving_job(gen, 34, SnapWpp, 40'h40_0000), 1, ErrAxiRead));
+    user = saving_job(gen, 35, SnapWpp, 40'h40_0000);
+    void'(user.items.pop_front());
+    user.cut_code = ErrHostAbort;
+    check(enc_model.encode(user).not_run, "saving job aborted before its begin");
+    enc = enc_model.encode(restoring_job(gen, 36, 40'h40_0000));
+    check(enc.ok() && enc.ctx_init == bank, "NotRun jobs between leave the set");
+
+    // a job may overwrite the set it starts from
+    user = restoring_job(gen, 37, 40'h40_0000);
+    user.save_wpp = 1;
+    user.wpp_addr = 40'h40_0000;
+    user.items.insert(user.items.size() - 1, item_of(user.blank(SynSnapshot)));
+    enc = enc_model.encode(user);
+    check(enc.ok() && enc.ctx_init == bank && holds_set(enc_model, 1, 40'h40_0000, enc.ctx_final),
+          "a job overwrites its own init set");
+
+    // an H.264 dependent-slice chain
+    source = gen.avc_job(38);
+    plain(source);
+    source.save_dep = 1;
+    source.dep_addr = 40'h50_0000;
+    void'(source.items.pop_back());
+    source.add_terminate(TermEndOfSlice, 1, 1);
+    round_trip(enc_model, dec_model, source, "H.264 dependent source");
+    user = gen.avc_job(39);
+    plain(user);
+    user.init_saved = 1;
+    user.init_addr = 40'h50_0000;
+    round_trip(enc_model, dec_model, user, "H.264 dependent user");
+    check(dec_model.decode(user, enc_model.encode(user).bytes).ctx_init
+          == dec_model.read_set(0, 40'h50_0000), "H.264 restore");
+
+    // descriptor checks of the new words
+    for (int c = 0; c < 6; c++) begin
+      user = restoring_job(gen, 40 + c, 40'h60_0000);
+      user.init_saved = (c == 0 || c == 1);
+      user.init_addr = 40'h60_0000 + ((c == 0) ? 40'h100 : (c == 1) ? 40'h0 : 40'h20);
+      user.save_wpp = (c == 2);
+      user.wpp_addr = 40'h60_0000 + 40'h1F0;
+      user.save_dep = (c == 3);
+      user.dep_addr = 40'h60_0000 + 40'h8;
+      enc = enc_model.encode(user);
+      check((enc.err == ErrDesc && enc.not_run) == (c == 0 || c == 2 || c == 3),
+            $sformatf("saved-set descriptor check %0d", c));
+    end
+
+    // a write error on a set: ErrAxiWrite unless the job failed first, and no flag
+    source = saving_job(gen, 46, SnapDep, 40'h60_0200);
+    source.save_wpp = 1;
+    source.wpp_addr = 40'h60_0400;
+    source.items.insert(1, item_of(source.blank(SynSnapshot)));
+    enc = enc_model.encode(source);
+    enc.saved_write_error(SnapDep);
+    cmpl = enc.cmpl(source.tag);
+    check(cmpl.code == ErrAxiWrite && cmpl.flags[CmplFlagError] && cmpl.flags[CmplFlagWppSaved]
+          && !cmpl.flags[CmplFlagDepSaved] && cmpl.regular_bins == enc.regular_bins,
+          "write error on a set");
+    source.items.insert(source.items.size() - 1, item_of(source.blank(SynAbort)));
+    enc = enc_model.encode(source);
+    enc.saved_write_error(SnapWpp);
+    check(enc.err == ErrParserAbort && !enc.wpp_written && enc.dep_written,
+          "write error after an earlier error");
   endtask
 
   // the stop bit must be the last bit the decoder reads, and zero words count after removal
@@ -971,7 +1100,7 @@ module model_selftest;
 
     cut = 0;
     foreach (job.items[i]) if (job.items[i].req.op == SynResidual) cut = i + 1;
-    item = new(job.blank(SynAbort));
+    item = item_of(job.blank(SynAbort));
     item.req.abort_code = ErrParserAbort;
     job.items.insert(cut, item);
     stop = model.encode(job);
@@ -1057,12 +1186,11 @@ module model_selftest;
     corner_checks();
     limit_checks();
     error_checks();
-    snapshot_checks();
+    saved_set_checks();
     trailing_checks();
     request_checks();
     encoder_checks();
     retire_checks();
-    snapshot_sequence_checks();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "model self-test failed");
     $finish;

@@ -1,21 +1,50 @@
-// Job-level model of both variants. Each direction keeps its own snapshot, which
-// only the next job of that direction can use.
+// Job-level model of both variants. Saved context sets live in a memory of each
+// direction, which holds every set that earlier jobs wrote.
 class slp_model;
   bit keep_trace;
-  bit enc_snapshot_valid;
-  bit dec_snapshot_valid;
-  slp_bank_t enc_snapshot;
-  slp_bank_t dec_snapshot;
+  byte unsigned enc_sets[longint unsigned];
+  byte unsigned dec_sets[longint unsigned];
 
   function new();
     reset();
   endfunction
 
+  // a reset of the engine leaves saved sets in memory
   function void reset();
-    enc_snapshot_valid = 0;
-    dec_snapshot_valid = 0;
-    enc_snapshot = '0;
-    dec_snapshot = '0;
+  endfunction
+
+  function void clear_sets();
+    enc_sets.delete();
+    dec_sets.delete();
+  endfunction
+
+  // memory content that jobs of both directions will find, bytes never written read 0
+  function void preload_set(longint unsigned addr, byte unsigned bytes[$]);
+    foreach (bytes[i]) begin
+      enc_sets[addr+i] = bytes[i];
+      dec_sets[addr+i] = bytes[i];
+    end
+  endfunction
+
+  function byte unsigned set_byte(bit encoder, longint unsigned addr);
+    if (encoder) return enc_sets.exists(addr) ? enc_sets[addr] : 8'h00;
+    return dec_sets.exists(addr) ? dec_sets[addr] : 8'h00;
+  endfunction
+
+  // a set read through the initialization path: bit 7 of every byte is dropped
+  function slp_bank_t read_set(bit encoder, longint unsigned addr);
+    slp_bank_t bank;
+    for (int unsigned c = 0; c < NumCtx; c++) bank[c] = StateW'(set_byte(encoder, addr + c));
+    return bank;
+  endfunction
+
+  function void write_set(bit encoder, slp_saved_set set);
+    byte unsigned bytes[$];
+    set.image(bytes);
+    foreach (bytes[i]) begin
+      if (encoder) enc_sets[set.addr+i] = bytes[i];
+      else dec_sets[set.addr+i] = bytes[i];
+    end
   endfunction
 
   function slp_result encode(slp_job job);
@@ -35,12 +64,19 @@ class slp_model;
     return run(job, 0, none, bytes);
   endfunction
 
+  static function bit aligned(longint unsigned addr);
+    return addr % (1 << SavedAlignBits) == 0;
+  endfunction
+
   static function slp_err_e check_desc(slp_job job, bit encoder, int unsigned slice_len);
     if (job.standard != StdAvc && job.standard != StdHevc) return ErrDesc;
     if (job.standard == StdHevc && (job.init_type > 2 || job.field_pic)) return ErrDesc;
     if (job.standard == StdAvc && job.sign_hiding) return ErrDesc;
     if (job.init_type > 3 || job.slice_qp > QpMax || job.zero_prefix > 2) return ErrDesc;
     if (!encoder && slice_len == 0) return ErrDesc;
+    if (job.init_saved && !aligned(job.init_addr)) return ErrDesc;
+    if (job.save_wpp && !aligned(job.wpp_addr)) return ErrDesc;
+    if (job.save_dep && !aligned(job.dep_addr)) return ErrDesc;
     return ErrNone;
   endfunction
 
@@ -197,15 +233,6 @@ class slp_model;
     return 1;
   endfunction
 
-  function bit snapshot_valid(bit encoder);
-    return encoder ? enc_snapshot_valid : dec_snapshot_valid;
-  endfunction
-
-  function void drop_snapshot(bit encoder);
-    if (encoder) enc_snapshot_valid = 0;
-    else dec_snapshot_valid = 0;
-  endfunction
-
   // a job that completes NotRun: every request is answered RspAborted
   static function slp_result not_run_result(slp_job job, slp_err_e code);
     slp_result res;
@@ -223,12 +250,22 @@ class slp_model;
   endfunction
 
   // A job that the model cannot see fail before it runs: a read error, invalid tables
-  // or CTRL.ABORT while it waits for its begin. The job in between leaves the snapshot
-  // to the next job, unless a table-image job had its initial states read over it.
-  function slp_result retire(slp_job job, bit encoder, slp_err_e code = ErrHostAbort,
-                             bit bank_loaded = 1);
-    if (bank_loaded && !job.init_saved && code != ErrDesc) drop_snapshot(encoder);
+  // or CTRL.ABORT while it waits for its begin. It writes no set.
+  function slp_result retire(slp_job job, bit encoder, slp_err_e code = ErrHostAbort);
     return not_run_result(job, code);
+  endfunction
+
+  // a snapshot of a kind that the descriptor does not enable ends the job
+  static function void save(slp_job job, slp_coder coder, slp_result res, slp_snap_e kind);
+    slp_saved_set set;
+    if (!job.save_enabled(kind)) begin
+      coder.fail(ErrSnapshotInvalid);
+      return;
+    end
+    set = new(kind, job.save_addr(kind), coder.ctx);
+    res.saved.push_back(set);
+    if (kind == SnapWpp) res.wpp_written = 1;
+    else res.dep_written = 1;
   endfunction
 
   function slp_result run(slp_job job, bit encoder, slp_beat_t records[$], byte unsigned nal[$]);
@@ -252,9 +289,8 @@ class slp_model;
     bit unit_seen;
     bit value;
 
-    // descriptor and init source; a job refused here leaves the snapshot alone
+    // a job refused by its descriptor checks never runs
     err = check_desc(job, encoder, nal.size());
-    if (err == ErrNone && job.init_saved && !snapshot_valid(encoder)) err = ErrSnapshotInvalid;
     if (err != ErrNone) return not_run_result(job, err);
 
     res = new();
@@ -262,7 +298,7 @@ class slp_model;
     coder.keep_trace = keep_trace;
     avc = new();
     hevc = new();
-    coder.ctx = job.init_saved ? (encoder ? enc_snapshot : dec_snapshot) : init_bank(
+    coder.ctx = job.init_saved ? read_set(encoder, job.init_addr) : init_bank(
         job.standard, job.init_type, job.slice_qp
     );
     res.ctx_init = coder.ctx;
@@ -291,7 +327,6 @@ class slp_model;
           rsp.status = RspOk;
           started = 1;
           running = 1;
-          drop_snapshot(encoder);
           coder.start();
           if (coder.failed) begin
             rsp.status   = RspAborted;
@@ -323,6 +358,9 @@ class slp_model;
               value = coder.terminate(req.value[0]);
               rsp.value = 16'(value);
               if (!coder.failed && req.term == TermMustEnd && !value) coder.fail(ErrTermValue);
+              // the dependent-slice set is saved ahead of the trailing check
+              if (!coder.failed && value && req.term == TermEndOfSlice && req.save_end)
+                save(job, coder, res, SnapDep);
               if (!coder.failed && value && req.term != TermPcm) begin
                 rsp.status = RspEnded;
                 running = 0;
@@ -383,10 +421,7 @@ class slp_model;
             if (req.reinit) coder.reinit();
           end
 
-          SynSnapshot: begin
-            res.snapshot = coder.ctx;
-            res.snapshot_valid = 1;
-          end
+          SynSnapshot: save(job, coder, res, req.snap);
 
           SynAbort: begin
             coder.fail(ErrParserAbort);
@@ -459,17 +494,8 @@ class slp_model;
       end
     end
 
-    // validity is settled when the job ends on the syntax port, and only a clean end keeps it
-    res.snapshot_valid = res.snapshot_valid && ended && !coder.failed;
-    if (res.snapshot_valid) begin
-      if (encoder) begin
-        enc_snapshot = res.snapshot;
-        enc_snapshot_valid = 1;
-      end else begin
-        dec_snapshot = res.snapshot;
-        dec_snapshot_valid = 1;
-      end
-    end
+    // every set taken is written, also when an error ends the job later
+    foreach (res.saved[i]) write_set(encoder, res.saved[i]);
     return res;
   endfunction
 endclass

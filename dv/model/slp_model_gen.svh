@@ -171,7 +171,17 @@ class slp_gen;
 
   // the job ends at an end_of_slice_flag of 1, or at a terminate that must end it
   function void end_job(slp_job job);
-    job.add_terminate(chance(must_end_percent) ? TermMustEnd : TermEndOfSlice, 1);
+    if (chance(must_end_percent)) job.add_terminate(TermMustEnd, 1);
+    else job.add_terminate(TermEndOfSlice, 1, job.save_dep && chance(50));
+  endfunction
+
+  // a snapshot of either kind enabled in the descriptor, at an address the host picks
+  function void snapshot(slp_job job);
+    slp_snap_e kind;
+    kind = chance(50) ? SnapWpp : SnapDep;
+    if (kind == SnapWpp) job.save_wpp = 1;
+    else job.save_dep = 1;
+    job.add_snapshot(kind);
   endfunction
 
   // pcm_flag or I_PCM path: terminate 1, aligned raw bytes, re-initialization
@@ -223,7 +233,7 @@ class slp_gen;
         pcm(job, chance(50) ? 384 : range(1, 40));
       end else if (!unit.skip) begin
         if (unit.intra && chance(20)) job.add_terminate(TermPcm, 0);
-        if (chance(15)) job.add_snapshot();
+        if (chance(15)) snapshot(job);
         if (unit.intra16x16) begin
           job.add_residual(avc_block(0, 0, 0, job.block_count(), job.field_pic));
           if (cbp_luma == 15)
@@ -269,7 +279,7 @@ class slp_gen;
         continue;
       end
       if (chance(10)) job.add_terminate(TermPcm, 0);
-      if (chance(10)) job.add_snapshot();
+      if (chance(10)) snapshot(job);
       tq_bypass = chance(10);
       log2_size = range(2, 5);
       job.add_regular(HevcCbfLuma + below(2), 1);

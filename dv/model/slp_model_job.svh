@@ -21,6 +21,11 @@ class slp_job;
   bit init_saved;
   int unsigned zero_prefix;
   int unsigned tag;
+  bit save_wpp;
+  bit save_dep;
+  longint unsigned init_addr;
+  longint unsigned wpp_addr;
+  longint unsigned dep_addr;
   int unsigned slice_capacity;
   int unsigned record_capacity;
   // Ends the job where its script stops: ErrRequest stands for the next job's
@@ -72,11 +77,12 @@ class slp_job;
     add(req);
   endfunction
 
-  function void add_terminate(slp_term_e kind, bit value = 0);
+  function void add_terminate(slp_term_e kind, bit value = 0, bit save_end = 0);
     slp_syn_req_t req;
     req = blank(SynTerminate);
     req.term = kind;
     req.value = 16'(value);
+    req.save_end = save_end;
     add(req);
   endfunction
 
@@ -105,8 +111,11 @@ class slp_job;
     add(req);
   endfunction
 
-  function void add_snapshot();
-    add(blank(SynSnapshot));
+  function void add_snapshot(slp_snap_e kind = SnapWpp);
+    slp_syn_req_t req;
+    req = blank(SynSnapshot);
+    req.snap = kind;
+    add(req);
   endfunction
 
   function void add_abort(slp_err_e code);
@@ -130,6 +139,26 @@ class slp_job;
     return value;
   endfunction
 
+  function bit save_enabled(slp_snap_e kind);
+    return (kind == SnapWpp) ? save_wpp : save_dep;
+  endfunction
+
+  function longint unsigned save_addr(slp_snap_e kind);
+    return (kind == SnapWpp) ? wpp_addr : dep_addr;
+  endfunction
+
+  // descriptor words 7 to 13
+  function void saved_words(ref slp_desc_t desc);
+    desc.init_addr_lo = init_addr[31:0];
+    desc.init_addr_hi = init_addr[39:32];
+    desc.wpp_addr_lo = wpp_addr[31:0];
+    desc.wpp_addr_hi = wpp_addr[39:32];
+    desc.dep_addr_lo = dep_addr[31:0];
+    desc.dep_addr_hi = dep_addr[39:32];
+    desc.save_wpp = save_wpp;
+    desc.save_dep = save_dep;
+  endfunction
+
   // the encoder's input record stream
   function void records(output slp_beat_t beats[$]);
     beats.delete();
@@ -150,11 +179,35 @@ class slp_job;
     job.sign_hiding = sign_hiding;
     job.init_saved = init_saved;
     job.zero_prefix = zero_prefix;
+    job.save_wpp = save_wpp;
+    job.save_dep = save_dep;
+    job.init_addr = init_addr;
+    job.wpp_addr = wpp_addr;
+    job.dep_addr = dep_addr;
     job.slice_capacity = slice_capacity;
     job.record_capacity = record_capacity;
     job.cut_code = cut_code;
     foreach (items[i]) job.add(items[i].req, (items[i].blk == null) ? null : items[i].blk.copy());
     return job;
+  endfunction
+endclass
+
+// one saved context set as the job writes it
+class slp_saved_set;
+  slp_snap_e kind;
+  longint unsigned addr;
+  slp_bank_t bank;
+
+  function new(slp_snap_e kind, longint unsigned addr, slp_bank_t bank);
+    this.kind = kind;
+    this.addr = addr;
+    this.bank = bank;
+  endfunction
+
+  // the 512 bytes that memory holds, bit 7 clear
+  function void image(output byte unsigned bytes[$]);
+    bytes.delete();
+    for (int unsigned c = 0; c < NumCtx; c++) bytes.push_back(8'(bank[c]));
   endfunction
 endclass
 
@@ -184,8 +237,9 @@ class slp_result;
   slp_bank_t ctx_init;
   slp_bank_t ctx_after_block[$];
   slp_bank_t ctx_final;
-  bit snapshot_valid;
-  slp_bank_t snapshot;
+  slp_saved_set saved[$];
+  bit wpp_written;
+  bit dep_written;
   slp_bin_t bin_trace[$];
 
   function new();
@@ -196,6 +250,20 @@ class slp_result;
 
   function bit ok();
     return err == ErrNone;
+  endfunction
+
+  // The host sees an error response to a saved-set write of this kind. The job's
+  // first error keeps its code, and the kind loses its completion flag.
+  function void saved_write_error(slp_snap_e kind);
+    if (kind == SnapWpp) wpp_written = 0;
+    else dep_written = 0;
+    if (err == ErrNone) err = ErrAxiWrite;
+  endfunction
+
+  // the last set written to each address, as memory holds it after the job
+  function void saved_by_addr(output slp_saved_set last[longint unsigned]);
+    last.delete();
+    foreach (saved[i]) last[saved[i].addr] = saved[i];
   endfunction
 
   static function logic [15:0] saturate16(int unsigned count);
@@ -222,6 +290,8 @@ class slp_result;
     value.flags[CmplFlagError] = (err != ErrNone);
     value.flags[CmplFlagOverflow] = overflow;
     value.flags[CmplFlagNotRun] = not_run;
+    value.flags[CmplFlagWppSaved] = wpp_written;
+    value.flags[CmplFlagDepSaved] = dep_written;
     value.err_pos = err_pos;
     value.stream_bytes = (overflow && err == ErrStreamOverflow) ? bytes_needed : stream_bytes;
     value.record_bytes = record_bytes;

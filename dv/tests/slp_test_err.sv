@@ -538,8 +538,6 @@ module slp_test_err;
       job.expect_code = ErrDesc;
       job.expect_not_run = 1;
       job.play = (c % 2 == 0);
-      tb_top.u_env.model.enc_snapshot_valid = 0;
-      tb_top.u_env.model.dec_snapshot_valid = 0;
       submit(job);
       clean();
     end

@@ -46,6 +46,7 @@ module slp_tb_axi_mem
     longint unsigned due;
     bit hang;
     logic [1:0] resp;
+    bit deferred;
   } burst_t;
 
   typedef struct {
@@ -53,6 +54,12 @@ module slp_tb_axi_mem
     logic [AxiStrbW-1:0] strb;
     bit last;
   } wbeat_t;
+
+  // a write burst whose data lands in memory only with its B response
+  class held_write;
+    burst_t aw;
+    wbeat_t beats[$];
+  endclass
 
   // fault ranges: reads or writes touching [low, high] get resp, extra latency or no answer
   typedef struct {
@@ -83,6 +90,17 @@ module slp_tb_axi_mem
   int unsigned writes_out = 0;
   int r_id = -1;
   int b_id = -1;
+
+  // per ID: B responses held back, and data written only when B is sent
+  bit hold_b[NumIds];
+  bit commit_at_b[NumIds];
+  held_write held_q[NumIds][$];
+
+  // saved-set writes without their B response, for the read-after-write monitor
+  window_t open_sets[$];
+  int unsigned set_write_bursts = 0;
+  int unsigned set_bursts_done = 0;
+  int unsigned set_reads_checked = 0;
 
   slp_rng rng = new(64'h51);
 
@@ -140,6 +158,13 @@ module slp_tb_axi_mem
 
   function automatic void clear_faults();
     faults.delete();
+    foreach (hold_b[i]) hold_b[i] = 0;
+  endfunction
+
+  // W beats of a saved-set burst are buffered here but the burst is not complete
+  function automatic bit set_burst_partial();
+    return aw_q.size() != 0 && aw_q[0].id == IdSnapWr && w_q.size() != 0
+        && w_q.size() < aw_q[0].beats;
   endfunction
 
   function automatic void allow_writes(longint unsigned low, longint unsigned high);
@@ -204,7 +229,16 @@ module slp_tb_axi_mem
     return 0;
   endfunction
 
-  // perform a complete write burst
+  function automatic void apply_write(burst_t aw, wbeat_t beats[$]);
+    longint unsigned base;
+    base = aw.addr & ~longint'(BeatBytes - 1);
+    if (aw.resp != AxiRespOkay) return;
+    foreach (beats[i])
+    for (int unsigned b = 0; b < BeatBytes; b++)
+    if (beats[i].strb[b]) mem[base+i*BeatBytes+b] = beats[i].data[8*b+:8];
+  endfunction
+
+  // check a complete write burst, and write it unless it waits for its B response
   function automatic void commit_write(burst_t aw, wbeat_t beats[$]);
     longint unsigned base;
     longint unsigned addr;
@@ -230,9 +264,9 @@ module slp_tb_axi_mem
                ));
           reported = 1;
         end
-        if (aw.resp == AxiRespOkay) mem[addr] = beats[i].data[8*b+:8];
       end
     end
+    if (!aw.deferred) apply_write(aw, beats);
     last_write_cycle = cycle;
   endfunction
 
@@ -296,6 +330,20 @@ module slp_tb_axi_mem
     end else begin
       if (arvalid_i && arready_o) begin
         check_burst("read", arid_i, araddr_i, arlen_i, arsize_i, arburst_i);
+        if (arid_i == IdTable) begin
+          set_reads_checked++;
+          foreach (open_sets[i])
+          if (araddr_i <= open_sets[i].high &&
+              (araddr_i & ~longint'(BeatBytes - 1)) + (longint'(arlen_i) + 1) * BeatBytes - 1 >=
+              open_sets[i].low)
+            fail($sformatf(
+                 "axi read id %0d addr %h len %0d overlaps the saved-set write at %h, which has no B response",
+                 arid_i,
+                 araddr_i,
+                 arlen_i + 1,
+                 open_sets[i].low
+                 ));
+        end
         burst.id = arid_i;
         burst.addr = araddr_i;
         burst.beats = arlen_i + 1;
@@ -366,6 +414,7 @@ module slp_tb_axi_mem
     fault_t hit;
     wbeat_t beat;
     wbeat_t beats[$];
+    held_write held;
     int eligible[$];
     int pick;
     int unsigned count;
@@ -374,6 +423,8 @@ module slp_tb_axi_mem
       aw_q.delete();
       w_q.delete();
       foreach (b_q[i]) b_q[i].delete();
+      foreach (held_q[i]) held_q[i].delete();
+      open_sets.delete();
       writes_out = 0;
       b_id = -1;
       awready_o <= 0;
@@ -391,7 +442,14 @@ module slp_tb_axi_mem
         burst.due = 0;
         burst.hang = 0;
         burst.resp = AxiRespOkay;
+        burst.deferred = 0;
         aw_q.push_back(burst);
+        if (awid_i == IdSnapWr) begin
+          open_sets.push_back(
+              '{awaddr_i,
+              (awaddr_i & ~longint'(BeatBytes - 1)) + (longint'(awlen_i) + 1) * BeatBytes - 1});
+          set_write_bursts++;
+        end
         writes_out++;
         write_bursts++;
         if (writes_out > max_writes_out) max_writes_out = writes_out;
@@ -439,7 +497,15 @@ module slp_tb_axi_mem
           burst.due += hit.extra_latency;
           if (hit.resp != AxiRespOkay) write_errors++;
         end
+        burst.deferred = commit_at_b[burst.id];
         commit_write(burst, beats);
+        if (burst.deferred) begin
+          held = new();
+          held.aw = burst;
+          held.beats = beats;
+          held_q[burst.id].push_back(held);
+        end
+        if (burst.id == IdSnapWr) set_bursts_done++;
         b_q[burst.id].push_back(burst);
       end
       if (aw_q.size() == 0) begin
@@ -449,6 +515,11 @@ module slp_tb_axi_mem
       end
 
       if (bvalid_o && bready_i) begin
+        if (b_q[b_id][0].deferred) begin
+          held = held_q[b_id].pop_front();
+          apply_write(b_q[b_id][0], held.beats);
+        end
+        if (b_id == IdSnapWr) void'(open_sets.pop_front());
         void'(b_q[b_id].pop_front());
         writes_out--;
       end
@@ -456,7 +527,8 @@ module slp_tb_axi_mem
       if (!bvalid_o || bready_i) begin
         eligible.delete();
         for (int i = 0; i < NumIds; i++)
-        if (b_q[i].size() != 0 && b_q[i][0].due <= cycle && !b_q[i][0].hang) eligible.push_back(i);
+        if (b_q[i].size() != 0 && b_q[i][0].due <= cycle && !b_q[i][0].hang && !hold_b[i])
+          eligible.push_back(i);
         if (eligible.size() != 0 && !rng.chance(mem_cfg.b_gap_pct)) begin
           pick = eligible[rng.below(eligible.size())];
           b_id = pick;

@@ -33,6 +33,8 @@ module slp_tb_env
   int unsigned poll_cycles;
   bit table_written = 0;
 
+  int unsigned sets_checked = 0;
+
   // error class counts of finished jobs
   int unsigned code_count[int unsigned];
 
@@ -163,14 +165,7 @@ module slp_tb_env
       return ((bytes + BeatBytes - 1) / BeatBytes) * BeatBytes;
     endfunction
 
-
-
-
-
-
-
-
-    // the host's view after a reset of the engine: empty rings, no tables, no snapshot
+    // the host's view after a reset of the engine: empty rings, no tables
     function void forget_jobs();
       jobs.delete();
       ctx_expect.delete();
@@ -183,10 +178,6 @@ module slp_tb_env
       tb_top.u_syn.forget();
       tb_top.u_mem.clear_faults();
     endfunction
-
-
-
-
 
     // job construction, see slp_tb_factory
     function int unsigned take_tag();
@@ -253,6 +244,17 @@ module slp_tb_env
         tb_top.u_mem.fill(job.record_addr, job.record_len + BeatBytes, 8'hEE);
         tb_top.u_mem.allow_writes(job.record_addr, job.record_addr + job.record_len - 1);
       end
+      if (job.script == null || job.raw_desc) return;
+      if (job.script.save_wpp)
+        tb_top.u_mem.allow_writes(job.script.wpp_addr, job.script.wpp_addr + SnapBytes - 1);
+      if (job.script.save_dep)
+        tb_top.u_mem.allow_writes(job.script.dep_addr, job.script.dep_addr + SnapBytes - 1);
+    endfunction
+
+    // a set that memory holds before any job writes it, seen alike by the model
+    function void preload_set(longint unsigned addr, byte unsigned bytes[$]);
+      tb_top.u_mem.write_bytes(addr, bytes);
+      model.preload_set(addr, bytes);
     endfunction
 
     // syntax items with the responses the check mode asks for
@@ -417,7 +419,7 @@ module slp_tb_env
       check(got.flags[CmplFlagError] == (got.code != ErrNone), $sformatf(
             "%s: error flag %0d with code %s", where, got.flags[CmplFlagError], err_name(got.code)
             ));
-      check(got.flags[7:3] == 0, $sformatf("%s: reserved flags %b", where, got.flags));
+      check(got.flags[7:5] == 0, $sformatf("%s: reserved flags %b", where, got.flags));
       if (!Encoder)
         check(
             got.record_bytes <= job.record_len, $sformatf(
@@ -427,7 +429,7 @@ module slp_tb_env
       case (job.check_mode)
         JobExact: begin
           exp = job.model_result.cmpl(job.tag());
-          if (got.code != exp.code || got.flags[2:0] != exp.flags[2:0]) begin
+          if (got.code != exp.code || got.flags[4:0] != exp.flags[4:0]) begin
             fail($sformatf("%s: %s, expected %s", where, cmpl_image(got), cmpl_image(exp)));
             return;
           end
@@ -437,11 +439,13 @@ module slp_tb_env
           check_count(where, "bypass bins", got.bypass_bins, exp.bypass_bins);
           check_count(where, "terminate bins", got.term_bins, exp.term_bins);
           check_count(where, "blocks", got.blocks, exp.blocks);
-          if (exp.code != ErrNone) check_count(where, "error position", got.err_pos, exp.err_pos);
+          if (exp.code != ErrNone && !job.skip_err_pos)
+            check_count(where, "error position", got.err_pos, exp.err_pos);
           if (!exp.flags[CmplFlagNotRun])
             check(got.cycles != 0, $sformatf("%s: a job that ran reports 0 cycles", where));
           if (Encoder) check_bytes(job);
           else check_records(job, job.model_result.records);
+          check_sets(job, exp);
         end
         JobCode: begin
           if (got.code != job.expect_code ||
@@ -477,6 +481,40 @@ module slp_tb_env
           if (!Encoder && got.code == ErrNone) check_record_shape(job);
         end
       endcase
+    endfunction
+
+    // every set that the job wrote with OKAY responses, byte for byte as memory holds it
+    function void check_sets(slp_tb_job job, slp_cmpl_t exp);
+      slp_saved_set last[longint unsigned];
+      byte unsigned expected[$];
+      byte unsigned seen[$];
+      int unsigned shown;
+      bit kept;
+
+      job.model_result.saved_by_addr(last);
+      foreach (last[addr]) begin
+        kept = (last[addr].kind == SnapWpp) ? exp.flags[CmplFlagWppSaved] :
+            exp.flags[CmplFlagDepSaved];
+        if (!kept) continue;
+        last[addr].image(expected);
+        tb_top.u_mem.read_bytes(addr, SnapBytes, seen);
+        shown = 0;
+        foreach (expected[c]) begin
+          if (seen[c] !== expected[c] && shown < 3) begin
+            fail($sformatf(
+                 "job %0d saved set %s at %h: ctx %0d holds %02h, expected %02h",
+                 job.tag(),
+                 last[addr].kind.name(),
+                 addr,
+                 c,
+                 seen[c],
+                 expected[c]
+                 ));
+            shown++;
+          end
+        end
+        sets_checked++;
+      end
     endfunction
 
     function void check_count(string where, string name, longint unsigned seen,
@@ -647,6 +685,10 @@ module slp_tb_env
 
   function automatic void forget_jobs();
     host.forget_jobs();
+  endfunction
+
+  function automatic void preload_set(longint unsigned addr, byte unsigned bytes[$]);
+    host.preload_set(addr, bytes);
   endfunction
 
   function automatic int unsigned take_tag();

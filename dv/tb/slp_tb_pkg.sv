@@ -9,6 +9,8 @@ package slp_tb_pkg;
   localparam longint unsigned TableAddr = 40'h21_0000_0000;
   localparam longint unsigned BufferBase = 40'h55_0000_0000;
   localparam longint unsigned BufferLimit = 40'h56_0000_0000;
+  localparam longint unsigned SetBase = 40'h5C_0000_0000;
+  localparam longint unsigned SetLimit = 40'h5D_0000_0000;
 
   localparam int unsigned ClockPeriodPs = 3000;
   localparam longint unsigned DefaultTestCycles = 4_000_000;
@@ -180,6 +182,7 @@ package slp_tb_pkg;
     bit check_ctx;
     bit log_writes;
     bit check_err_pos;
+    bit skip_err_pos;
     bit any_tag;
     bit any_not_run;
     bit corrupt;
@@ -227,6 +230,7 @@ package slp_tb_pkg;
     slp_model scratch;
     slp_rng rng;
     int unsigned next_tag;
+    longint unsigned next_set;
 
     // loop bounds as members, so Verilator keeps the image loops as loops
     int unsigned standards = 2;
@@ -259,6 +263,21 @@ package slp_tb_pkg;
       scratch = new();
       rng = new(seed ^ 64'hE4E4);
       next_tag = 1 + (seed % 1000) * 16;
+      next_set = SetBase;
+    endfunction
+
+    // a fresh 512-byte saved-set slot; a job that enables a kind without an address gets one
+    function longint unsigned take_set();
+      longint unsigned addr;
+      addr = next_set;
+      next_set += SnapBytes;
+      if (next_set >= SetLimit) next_set = SetBase;
+      return addr;
+    endfunction
+
+    function void place_sets(slp_job script);
+      if (script.save_wpp && script.wpp_addr == 0) script.wpp_addr = take_set();
+      if (script.save_dep && script.dep_addr == 0) script.dep_addr = take_set();
     endfunction
 
     function int unsigned take_tag();
@@ -270,6 +289,7 @@ package slp_tb_pkg;
     // a fresh tag for a script, also in its begin requests
     function void tag_script(slp_job script);
       if (script.tag == 0) script.tag = take_tag();
+      place_sets(script);
       foreach (script.items[i])
       if (script.items[i].req.op == SynBegin) script.items[i].req.tag = 16'(script.tag);
     endfunction
@@ -303,10 +323,11 @@ package slp_tb_pkg;
       return job;
     endfunction
 
-    // the model's bytes for a script, without touching the snapshots of the jobs
+    // the model's bytes for a script, leaving the saved sets of the jobs as they are
     function void bytes_of(input slp_job script, output byte unsigned bytes[$]);
       slp_result coded;
-      scratch.reset();
+      scratch.enc_sets = model.enc_sets;
+      scratch.dec_sets = model.dec_sets;
       coded = scratch.encode(script);
       bytes = coded.bytes;
     endfunction
@@ -404,6 +425,7 @@ package slp_tb_pkg;
       desc.record_addr_lo = job.record_addr[31:0];
       desc.record_addr_hi = job.record_addr[39:32];
       desc.record_len = job.record_len;
+      job.script.saved_words(desc);
       return desc;
     endfunction
   endclass
@@ -428,10 +450,10 @@ package slp_tb_pkg;
 
   function automatic string cmpl_image(slp_cmpl_t c);
     return $sformatf(
-        "tag %0d code %02h flags %03b pos %0d stream %0d rec %0d reg %0d byp %0d term %0d blk %0d cyc %0d",
+        "tag %0d code %02h flags %05b pos %0d stream %0d rec %0d reg %0d byp %0d term %0d blk %0d cyc %0d",
         c.tag,
         c.code,
-        c.flags[2:0],
+        c.flags[4:0],
         c.err_pos,
         c.stream_bytes,
         c.record_bytes,

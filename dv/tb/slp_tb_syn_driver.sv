@@ -33,11 +33,20 @@ module slp_tb_syn_driver
   longint unsigned begin_cycle[int unsigned];
   longint unsigned end_cycle[int unsigned];
   slp_syn_rsp_t last_rsp;
+
+  // acceptance and response cycles of every request, by job tag and index, when asked
+  bit record_times = 0;
+  longint unsigned accept_at[longint unsigned];
+  longint unsigned answer_at[longint unsigned];
   int unsigned status_count[3] = '{0, 0, 0};
   int unsigned op_count[int unsigned];
 
   function automatic void seed(longint unsigned value);
     rng = new(value ^ 64'h5151);
+  endfunction
+
+  function automatic longint unsigned time_key(int unsigned job_tag, int unsigned index);
+    return (longint'(job_tag) << 32) | longint'(index);
   endfunction
 
   function automatic void push(slp_syn_item_t item);
@@ -160,6 +169,7 @@ module slp_tb_syn_driver
         wait_q.push_back(current);
         accepted++;
         last_accept_cycle = cycle;
+        if (record_times) accept_at[time_key(current.job_tag, current.index)] = cycle;
         if (current.req.op == SynBegin) begin
           if (!seen_begin) first_begin_cycle = cycle;
           seen_begin = 1;
@@ -197,6 +207,7 @@ module slp_tb_syn_driver
         end else begin
           item = wait_q.pop_front();
           check_rsp(item, rsp_i);
+          if (record_times) answer_at[time_key(item.job_tag, item.index)] = cycle;
           if (rsp_i.status <= RspEnded) status_count[rsp_i.status]++;
           op_count[int'(rsp_i.op)] = op_count.exists(int'(rsp_i.op)) ?
               op_count[int'(rsp_i.op)] + 1 : 1;

@@ -238,10 +238,10 @@ module tb_top;
   // AXI attributes, IDs and the ready signals of the response channels
 `ifdef SLP_ENC
   localparam logic [15:0] ReadIds = 16'h000B;
-  localparam logic [15:0] WriteIds = 16'h0600;
+  localparam logic [15:0] WriteIds = 16'h0E00;
 `else
   localparam logic [15:0] ReadIds = 16'h0007;
-  localparam logic [15:0] WriteIds = 16'h0500;
+  localparam logic [15:0] WriteIds = 16'h0D00;
 `endif
 
   always @(posedge clk_i) begin
@@ -296,6 +296,8 @@ module tb_top;
     $display(
         "checked: %0d jobs completed, %0d responses, context banks of %0d jobs after %0d blocks, %0d context reads",
         u_env.completed, u_syn.answered, ctx_jobs_checked, ctx_blocks_checked, ctx_reads_checked);
+    $display("checked: %0d saved sets, %0d saved-set write bursts, %0d initialization reads",
+             u_env.sets_checked, u_mem.set_write_bursts, u_mem.set_reads_checked);
     if (errors == 0) begin
       $display("PASS %s", test_name);
       $finish;

@@ -203,6 +203,7 @@ module tb_top;
   slp_test_reset u_test_reset ();
   slp_test_perf u_test_perf ();
   slp_test_enc u_test_enc ();
+  slp_test_saved u_test_saved ();
 
   // outputs that must stay low in reset and for two cycles after it
   int unsigned since_reset;
@@ -347,6 +348,7 @@ module tb_top;
     if (!found) u_test_reset.run(test_name, found);
     if (!found) u_test_perf.run(test_name, found);
     if (!found) u_test_enc.run(test_name, found);
+    if (!found) u_test_saved.run(test_name, found);
     if (!found) fail($sformatf("no test named %s", test_name));
     finish_test();
   end

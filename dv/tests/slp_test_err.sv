@@ -493,7 +493,7 @@ module slp_test_err;
     int unsigned cases;
 
     tb_top.u_env.start();
-    cases = Encoder ? 13 : 14;
+    cases = Encoder ? 18 : 19;
     for (int unsigned c = 0; c < cases; c++) begin
       job = tb_top.u_env.make_job(gen().random_job());
       tb_top.u_env.place(job);
@@ -530,6 +530,23 @@ module slp_test_err;
         end
         11: desc.slice_addr_hi_rsvd[gen().below(24)] = 1;
         12: desc.record_addr_hi_rsvd[gen().below(24)] = 1;
+        13: begin
+          desc.ctrl.init_saved = 1;
+          desc.init_addr_lo = 32'h3000 + 32'(gen().range(1, 511));
+        end
+        14: begin
+          desc.save_wpp = 1;
+          desc.wpp_addr_lo = 32'h1000 + 32'(BeatBytes * gen().range(1, 31));
+        end
+        15: begin
+          desc.save_dep = 1;
+          desc.dep_addr_lo = 32'h2000 + 32'(gen().range(1, 511));
+        end
+        16: desc.init_addr_hi_rsvd[gen().below(24)] = 1;
+        17: begin
+          if (gen().chance(50)) desc.wpp_addr_hi_rsvd[gen().below(24)] = 1;
+          else desc.dep_addr_hi_rsvd[gen().below(24)] = 1;
+        end
         default: desc.slice_len = 0;
       endcase
       job.raw_desc = 1;
@@ -579,17 +596,47 @@ module slp_test_err;
     tb_top.u_env.finish_all();
   endtask
 
-  // a snapshot job with nothing to restore, twice, then exact jobs
+  // Snapshots of a kind that the descriptor does not enable, by request and by save_end,
+  // each followed by an exact job. The decoder reads the bytes of the script with the kind
+  // enabled, so that its data never runs out first.
   task automatic err_snapshot();
     slp_job script;
+    slp_job whole;
     slp_tb_job job;
+    slp_item kept[$];
+    slp_snap_e kind;
+
     tb_top.u_env.start();
-    for (int rep = 0; rep < 2; rep++) begin
+    for (int rep = 0; rep < 6; rep++) begin
       script = gen().hevc_job();
-      script.init_saved = 1;
-      job = tb_top.u_env.make_job(script);
-      check(job.expect_code == ErrSnapshotInvalid && job.expect_not_run,
-            "test construction: model runs a snapshot job without a snapshot");
+      kept.delete();
+      foreach (script.items[i]) begin
+        script.items[i].req.save_end = 0;
+        if (script.items[i].req.op != SynSnapshot) kept.push_back(script.items[i]);
+      end
+      script.items = kept;
+      kind = (rep % 2 == 0) ? SnapWpp : SnapDep;
+      script.save_wpp = (rep < 2) && kind == SnapDep;
+      script.save_dep = (rep < 2) && kind == SnapWpp;
+      void'(script.items.pop_back());
+      if (rep < 4) begin
+        script.add_snapshot(kind);
+        script.add_terminate(TermMustEnd, 1);
+      end else begin
+        script.save_wpp = (rep == 5);
+        script.add_terminate(TermEndOfSlice, 1, 1);
+      end
+      tb_top.u_env.tag_script(script);
+      whole = script.copy();
+      whole.save_wpp = 1;
+      whole.save_dep = 1;
+      whole.wpp_addr = tb_top.u_env.factory.take_set();
+      whole.dep_addr = tb_top.u_env.factory.take_set();
+      job = tb_top.u_env.make_cut_job(whole, script);
+      check(job.model_result.err == ErrSnapshotInvalid && !job.model_result.not_run,
+            "test construction: the model does not end the job with ErrSnapshotInvalid");
+      // encoder positions after an error are informative only
+      if (!Encoder) job.check_mode = JobExact;
       submit(job);
       clean();
     end

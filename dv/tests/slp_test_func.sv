@@ -607,13 +607,21 @@ module slp_test_func;
           "JOB_COUNT reads %0d after %0d completions", value, tb_top.u_env.completed));
   endtask
 
-  // a CTU row of an H.265 wavefront substream, with a snapshot after its second CTU
-  function automatic slp_job wavefront_row(bit from_snapshot, int unsigned ctus, int snapshot_after,
-                                           int unsigned qp);
+  // A CTU row of an H.265 wavefront substream, restoring the set at init_addr when it is
+  // not 0, with a wavefront set after CTU snapshot_after. The row ends its slice segment
+  // when dep_addr is not 0, and then saves a dependent-slice set there.
+  function automatic slp_job wavefront_row(longint unsigned init_addr, int unsigned ctus,
+                                           int snapshot_after, longint unsigned wpp_addr,
+                                           longint unsigned dep_addr, int unsigned qp);
     slp_job job;
     job = new(StdHevc, 1, qp);
     job.sign_hiding = 1;
-    job.init_saved = from_snapshot;
+    job.init_saved = (init_addr != 0);
+    job.init_addr = init_addr;
+    job.save_wpp = (snapshot_after >= 0);
+    job.wpp_addr = wpp_addr;
+    job.save_dep = (dep_addr != 0);
+    job.dep_addr = dep_addr;
     job.add_begin();
     for (int unsigned c = 0; c < ctus; c++) begin
       if (c != 0) job.add_terminate(TermEndOfSlice, 0);
@@ -622,66 +630,74 @@ module slp_test_func;
         job.add_regular(HevcCbfLuma, 1);
         job.add_residual(gen().hevc_block(gen().range(2, 4), 0, 0, 0, 1, 22, job.block_count()));
       end
-      if (int'(c) == snapshot_after) job.add_snapshot();
+      if (int'(c) == snapshot_after) job.add_snapshot(SnapWpp);
     end
-    job.add_terminate(TermMustEnd, 1);
+    if (dep_addr != 0) job.add_terminate(TermEndOfSlice, 1, 1);
+    else job.add_terminate(TermMustEnd, 1);
     return job;
   endfunction
 
-  // R3: wavefront rows, a dependent segment, and a snapshot job after a failed job
+  function automatic longint unsigned take_set();
+    return tb_top.u_env.factory.take_set();
+  endfunction
+
+  // R3: wavefront rows restoring the row above, dependent segments, a set restored after
+  // other jobs and after a failed writer, and a set that the host wrote itself
   task automatic wavefront();
     slp_job scripts[$];
     slp_job script;
     slp_job cut;
     slp_tb_job job;
+    byte unsigned image[$];
+    longint unsigned sets[$];
+    longint unsigned dep;
 
     tb_top.u_env.start();
 
-    // snapshot job first: nothing to restore from
-    script = wavefront_row(1, 2, -1, 30);
-    job = job_of(script);
-    check(job.expect_not_run && job.expect_code == ErrSnapshotInvalid,
-          "model: a first snapshot job should be ErrSnapshotInvalid");
-    submit(job);
-
     // rows of one picture, each restoring the row above after its second CTU
-    scripts.push_back(wavefront_row(0, 4, 1, 30));
-    for (int r = 1; r < 4; r++) scripts.push_back(wavefront_row(1, 4, 1, 30));
+    for (int r = 0; r < 4; r++) sets.push_back(take_set());
+    scripts.push_back(wavefront_row(0, 4, 1, sets[0], 0, 30));
+    for (int r = 1; r < 4; r++) scripts.push_back(wavefront_row(sets[r-1], 4, 1, sets[r], 0, 30));
 
-    // a dependent slice segment restores the state at the end of the previous one
-    script = wavefront_row(0, 3, -1, 27);
-    script.items.pop_back();
-    script.add_snapshot();
-    script.add_terminate(TermMustEnd, 1);
-    scripts.push_back(script);
-    scripts.push_back(wavefront_row(1, 2, -1, 27));
-
-    // a snapshot taken before the next descriptor is read
+    // dependent slice segments, each restoring the set at the end of the one before
+    dep = take_set();
+    scripts.push_back(wavefront_row(0, 3, -1, 0, dep, 27));
+    scripts.push_back(wavefront_row(dep, 2, -1, 0, take_set(), 27));
     run_scripts(scripts);
+
+    // a set restored once its writer has completed, and again two jobs later
     scripts.delete();
-    scripts.push_back(wavefront_row(0, 3, 1, 35));
+    sets[0] = take_set();
+    scripts.push_back(wavefront_row(0, 3, 1, sets[0], 0, 35));
     run_scripts(scripts);
     tb_top.u_env.cycles(2000);
     scripts.delete();
-    scripts.push_back(wavefront_row(1, 3, -1, 35));
+    scripts.push_back(wavefront_row(sets[0], 3, -1, 0, 0, 35));
+    scripts.push_back(gen().hevc_job());
+    scripts.push_back(wavefront_row(sets[0], 2, -1, 0, 0, 35));
     run_scripts(scripts);
 
-    // the failed job leaves no snapshot; its follower fails without running and a
-    // begin for it is answered aborted
-    script = wavefront_row(0, 3, 0, 33);
+    // a writer that fails after its snapshot still leaves the set
+    sets[1] = take_set();
+    script = wavefront_row(0, 3, 0, sets[1], 0, 33);
     cut = script.copy();
     cut.items.pop_back();
     cut.add_abort(ErrParserAbort);
     cut.add_terminate(TermMustEnd, 1);
     job = tb_top.u_env.make_cut_job(script, cut);
-    check(job.expect_code == ErrParserAbort, "model: the aborted job should end ErrParserAbort");
-    submit(job);
-    job = job_of(wavefront_row(1, 2, -1, 33));
-    check(job.expect_not_run && job.expect_code == ErrSnapshotInvalid,
-          "model: the snapshot job after a failure should be ErrSnapshotInvalid");
+    check(job.check_mode == JobCode && job.expect_code == ErrParserAbort,
+          "model: the aborted writer should end ErrParserAbort");
     submit(job);
     scripts.delete();
-    scripts.push_back(wavefront_row(0, 2, -1, 33));
+    scripts.push_back(wavefront_row(sets[1], 2, -1, 0, 0, 33));
+    run_scripts(scripts);
+
+    // a set as the host wrote it, with bit 7 set in some bytes
+    sets[2] = take_set();
+    for (int unsigned c = 0; c < SnapBytes; c++) image.push_back(8'(gen().below(256)));
+    tb_top.u_env.preload_set(sets[2], image);
+    scripts.delete();
+    scripts.push_back(wavefront_row(sets[2], 3, 1, take_set(), 0, 33));
     run_scripts(scripts);
   endtask
 

@@ -29,12 +29,14 @@ limit (``+CYCLES``, 4,000,000 by default) ends a hung test with a failure.
      - AXI4 memory: sparse byte store, read and write latency drawn per
        burst (up to 100 cycles in the tests), random ready on AR, AW and W,
        random gaps on R and B, R beats of different IDs interleaved, per
-       range SLVERR or DECERR, extra latency or no answer at all. It resets
-       with the interconnect reset. It checks burst length, size, type and
+       range SLVERR or DECERR, extra latency or no answer at all. Per ID it
+       can hold B responses back and write a burst's data only when its B
+       response is sent. It resets with the interconnect reset. It checks burst length, size, type and
        the 4 KB boundary, WLAST, full strobes outside slice-byte writes,
        valid and payload held until ready, eight reads and eight writes
-       outstanding at most, and that every written byte lies in a buffer
-       that the current test allows.
+       outstanding at most, that every written byte lies in a buffer that
+       the current test allows, and that no ID 1 read overlaps a saved-set
+       write (ID 11) that lacks its B response.
    * - ``slp_tb_apb_host``
      - APB4 requester with ``read`` and ``write`` tasks. It checks the setup
        and access phases, known ``prdata`` and ``pslverr``, and no wait
@@ -44,7 +46,8 @@ limit (``+CYCLES``, 4,000,000 by default) ends a hung test with a failure.
        random ``syn_rsp_ready_i``, and checks each response in order
        against the model: operation, status, bin values, ``cbf`` and
        sub-block count. Damaged jobs are checked leniently: any status, but
-       only ``RspAborted`` after an abort or an end.
+       only ``RspAborted`` after an abort or an end. It can record the
+       cycles in which each request was accepted and answered.
    * - ``slp_tb_env``
      - host: programs the registers, loads the table image, writes
        descriptors and buffers, reads the completion ring and runs the
@@ -63,10 +66,12 @@ limit (``+CYCLES``, 4,000,000 by default) ends a hung test with a failure.
 
 The scoreboard compares, for every job checked exactly, the completion
 record (tag, code, flags, stream and record bytes, regular, bypass and
-terminate bins, blocks, and the error position of a failed job), the
-decoder's record stream beat by beat with the rest of the buffer left
-untouched, the encoder's slice bytes, every syntax response, and the context
-bank after every block. A job that the model expects to fail is checked for
+terminate bins, blocks, the error position of a failed job and the two
+saved-set flags), the decoder's record stream beat by beat with the rest of
+the buffer left untouched, the encoder's slice bytes, every syntax response,
+the context bank after every block, and every saved set that the job wrote
+with OKAY responses, byte for byte at its address, against the model's bank
+at the snapshot. A job that the model expects to fail is checked for
 its code and ``NotRun`` flag. In ``enc_random`` the model also decodes the
 design's bytes, which must give back the input blocks.
 
@@ -181,10 +186,10 @@ bytes.
        holds the 17th job, ``JOB_COUNT``
      - queue of 16 jobs
    * - ``wavefront``
-     - a snapshot job with nothing to restore, wavefront rows restoring the
-       row above, a dependent segment, a snapshot taken before the next
-       descriptor is read, and a snapshot job after a failed job, whose
-       begin is answered aborted
+     - wavefront rows restoring the row above, dependent segments saved
+       with ``save_end``, a set restored after its writer completed and
+       again two jobs later, a set left by a writer that failed after its
+       snapshot, and a set that the host wrote with bit 7 set in some bytes
      - R3
    * - ``avc_widths``
      - H.264 pictures 1, 2, 3 and 45 macroblocks wide cut into slices that
@@ -276,7 +281,10 @@ bytes.
      - a job without tables, a table load refused while a job runs
      - ``ErrTablesInvalid``
    * - ``err_snapshot``
-     - snapshot jobs with nothing to restore
+     - ``SnapWpp`` and ``SnapDep`` requests with only the other kind or no
+       kind enabled, and ``save_end`` on a final ``TermEndOfSlice`` without
+       ``SAVE_DEP``, each followed by an exact job. The decoder's failing
+       job is checked exactly and the encoder's for its code
      - ``ErrSnapshotInvalid``
    * - ``err_request``
      - residual requests with a size, component, scan or category out of
@@ -327,6 +335,66 @@ bytes.
      - soft reset while requests wait for their responses behind a stalled
        parser
      - resets
+
+.. list-table:: Saved context set tests
+   :header-rows: 1
+   :widths: 18 57 25
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``saved_wpp_dep``
+     - an H.265 picture of five rows of five CTUs with one job per row
+       substream or segment piece. Each row takes a ``SnapWpp`` after its
+       second CTU, and segments end after the first, second (both kinds at
+       one point, once by request and once by ``save_end``) and fourth CTU
+       and at the row end. Each job restores the row above or the segment
+       before it. The picture runs at 100 cycles of latency with an eager
+       parser, where the snapshot hold is measured, and again with 25% W
+       readiness
+     - V1, V2, V3, V8
+   * - ``saved_interleaved``
+     - the same picture with a job of an H.264 slice chain (dependent-slice
+       sets through ``save_end``) and of a second H.265 picture (wavefront
+       rows) between every pair of its jobs, each stream at its own
+       addresses
+     - V6
+   * - ``saved_write_error``
+     - SLVERR 1,500 cycles late on the first burst of a wavefront set and on
+       the second burst of a dependent-slice set while a long job runs. The
+       writer completes ``ErrAxiWrite`` with only the flag of its sound set,
+       and the running job and a job restoring the sound set are exact
+     - V4
+   * - ``saved_raw_hazard``
+     - B responses of ID 11 held for 3,000 cycles after the writer ended,
+       while memory holds a different set and takes the new data only with
+       the B response. The restoring job must not start before the release
+       and must be exact, and the bus monitor watches every ID 1 read
+     - V6
+   * - ``saved_reset``
+     - pin reset and soft reset after the first burst of a set and inside a
+       burst. A table-image job whose begin is on the port from the first
+       cycle after the reset and a job restoring a set completed before the
+       reset are exact
+     - V5, resets
+   * - ``saved_notrun_between``
+     - between a writer and the job restoring its set: a failed descriptor
+       check (init type, init or save address alignment, zero count, half
+       with their begins played), a read error on the set itself, and
+       ``CTRL.ABORT`` of a ready head job that enables a save kind at the
+       set's address
+     - V4
+
+The snapshot hold is counted at the port from the later of the snapshot's
+acceptance and the response of the request before it (the copy starts only
+after every earlier bin) to the snapshot's response, and must not exceed
+the specification's 36 cycles for a snapshot that finds the buffer free.
+For two snapshots at one point the count runs to the second response and is
+printed only, because the specification gives an approximate figure. The
+start of each job is printed as the cycles from the response that ended the
+job before it in the ring to its begin response, grouped by what it restores.
+The specification's restore delays are approximate, so these figures are not
+checked.
 
 A last position outside the block (``ErrLastPos``) cannot be reached from a
 bitstream: the last position prefix is truncated unary with cMax

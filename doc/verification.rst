@@ -385,10 +385,12 @@ bytes.
        set's address
      - V4
 
-The snapshot hold is counted at the port from the later of the snapshot's
-acceptance and the response of the request before it (the copy starts only
-after every earlier bin) to the snapshot's response, and must not exceed
-the specification's 36 cycles for a snapshot that finds the buffer free.
+In the measured run the parser sends each snapshot only after every earlier
+request has been answered and the port has been quiet for 16 cycles, so the
+stream is free and no earlier work is mixed in. The hold is counted from the
+cycle after the snapshot's acceptance, when it reaches the head of the
+port's queue at the earliest, to its response, and must not exceed the
+specification's 36 cycles.
 For two snapshots at one point the count runs to the second response and is
 printed only, because the specification gives an approximate figure. The
 start of each job is printed as the cycles from the response that ended the

@@ -590,10 +590,12 @@ module model_selftest;
 
   // a generated job with its own snapshots and save flags taken out
   function automatic void plain(slp_job job);
+    slp_item kept[$];
     foreach (job.items[i]) begin
-      if (job.items[i].req.op == SynSnapshot) job.items[i].req.op = SynUnit;
       job.items[i].req.save_end = 0;
+      if (job.items[i].req.op != SynSnapshot) kept.push_back(job.items[i]);
     end
+    job.items = kept;
     job.save_wpp = 0;
     job.save_dep = 0;
   endfunction
@@ -730,7 +732,7 @@ module model_selftest;
     // a trailing error after save_end keeps the set
     source = saving_job(gen, 26, SnapDep, 40'h20_0800);
     void'(source.items.pop_back());
-    foreach (source.items[i]) if (source.items[i].req.op == SynSnapshot) source.items[i].req.op = SynUnit;
+    void'(source.items.pop_back());
     source.add_terminate(TermEndOfSlice, 1, 1);
     enc = enc_model.encode(source);
     image = enc.bytes;

@@ -214,9 +214,9 @@ module slp_test_saved;
         tb_top.u_syn.answer_at.exists(key(job, index));
   endfunction
 
-  // Port hold of each snapshot: from the later of its acceptance and the previous response,
-  // because the copy starts only after every earlier bin, to its own response. A pair of
-  // snapshots at one point counts to the response of the second.
+  // Port hold of each snapshot: from the later of the cycle after its acceptance, when it
+  // reaches the head of the port's queue at the earliest, and the previous response, to its
+  // own response. A pair of snapshots at one point counts to the second response.
   task automatic report_holds(slp_piece pieces[$], bit check_limit);
     slp_tb_job job;
     slp_job script;
@@ -241,7 +241,7 @@ module slp_test_saved;
         last = i;
         if (i + 1 < script.items.size() && script.items[i+1].req.op == SynSnapshot) last = i + 1;
         if (!timed(job, i - 1) || !timed(job, i) || !timed(job, last)) continue;
-        from = tb_top.u_syn.accept_at[key(job, i)];
+        from = tb_top.u_syn.accept_at[key(job, i)] + 1;
         if (tb_top.u_syn.answer_at[key(job, i-1)] > from)
           from = tb_top.u_syn.answer_at[key(job, i-1)];
         hold = tb_top.u_syn.answer_at[key(job, last)] - from;
@@ -321,9 +321,13 @@ module slp_test_saved;
              ));
   endtask
 
-  task automatic run_picture(slp_piece pieces[$]);
+  // With settle, each snapshot waits until every earlier request is answered and the
+  // engine has been quiet for a while, so that its hold is not mixed with earlier work.
+  task automatic run_picture(slp_piece pieces[$], bit settle = 0);
+    slp_job script;
     foreach (pieces[p]) begin
-      pieces[p].job = job_of(pieces[p].script);
+      script = pieces[p].script;
+      pieces[p].job = job_of(script);
       check(pieces[p].job.check_mode == JobExact, $sformatf(
             "test construction: picture job %0d is not exact in the model (%s)",
             p,
@@ -331,6 +335,10 @@ module slp_test_saved;
                 pieces[p].job.model_result.err
             )
             ));
+      if (settle)
+        foreach (script.items[i])
+        if (script.items[i].req.op == SynSnapshot && script.items[i-1].req.op != SynSnapshot)
+          pieces[p].job.settle_at[i] = 16;
       submit(pieces[p].job);
     end
   endtask
@@ -352,7 +360,7 @@ module slp_test_saved;
     mem_fixed_latency(100);
     syn_cfg = '{0, 1, 100};
     test_picture(pieces, 30);
-    run_picture(pieces);
+    run_picture(pieces, 1);
     baseline = job_of(plain(gen().hevc_job()));
     submit(baseline);
     tb_top.u_env.finish_all();
@@ -684,7 +692,6 @@ module slp_test_saved;
         default: begin
           script.save_wpp = 1;
           script.wpp_addr = set;
-          void'(script.items.pop_front());
         end
       endcase
       between = job_of(script);

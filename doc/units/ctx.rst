@@ -121,13 +121,12 @@ of beat ``b``. One beat moves in each cycle in which the stream is ready, and
 copy is busy for exactly 32 cycles (``make unit-ctx``, which also times it),
 and the next copy can be taken in the cycle after the last beat.
 
-At the top level, a snapshot that finds the stream free holds the syntax
-port, from the previous response to the snapshot's response, for 35 cycles
-in the decoder and 39 in the encoder (test ``saved_wpp_dep``, seed 1). Of
-these, 33 are the copy with its handshake cycle. The encoder's port raises
-the request up to four cycles after the previous response, once its engine
-has committed the last bins, so it misses the 36 cycles of the interface
-specification by three.
+At the top level, a snapshot that finds the stream free and the port quiet
+holds the syntax port for 36 cycles in both variants, from the cycle after
+its acceptance to its response (test ``saved_wpp_dep``, seed 1). Of these,
+33 are the copy with its handshake cycle. When earlier bins are still in the
+encoder's engine, the request waits for them, and the same test sees up to
+39 cycles from the previous response.
 
 The beats are read from the bank flops, so the set holds every write made up
 to and including the cycle of the handshake. The syntax port carries out no

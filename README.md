@@ -113,14 +113,12 @@ found by review, with its reason.
 - `make gate-sim` passes the smoke test on both netlists, but the
   testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
   they stay bound to signals that a netlist lacks.
-- A snapshot holds the encoder's syntax port for 39 cycles against the 36 of
-  the interface specification (the decoder takes 35): the encoder's port
-  raises the copy request up to four cycles after the previous response,
-  once its engine has committed the last bins.
-- `wavefront` and `err_snapshot` fail on both variants: they still drive the
-  one-snapshot scheme (a snapshot kept in the idle bank for the next job, and
-  `ErrSnapshotInvalid` when it is missing) that saved context sets in memory
-  replaced. Both are being rewritten for saved sets.
+- `reset_soft` and `saved_reset` of the encoder fail: the syntax port answers
+  a request `RspOk` in the first cycles after the soft reset drain rises,
+  where the interface specification requires `RspAborted` for every request
+  not yet answered.
+- `enc_record_errors` fails in test construction: on seed 1 the model builds
+  a record stream without the error that the test asks for.
 - Coverage: `make coverage` measures 99.8 % of lines and 98.7 % of branches
   after the listed exclusions (target 90 %), but three cover points of the
   test plan are not reached: eight reads and eight writes outstanding (the

@@ -115,10 +115,12 @@ found by review, with its reason.
 - `make gate-sim` passes the smoke test on both netlists, but the
   testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
   they stay bound to signals that a netlist lacks.
-- `reset_soft` and `saved_reset` of the encoder fail: the syntax port answers
-  a request `RspOk` in the first cycles after the soft reset drain rises,
-  where the interface specification requires `RspAborted` for every request
-  not yet answered.
+- Soft resets race the syntax port's responses at the rise of the drain:
+  `saved_reset` of the encoder (and `reset_soft` of the encoder before the
+  last merge of main) sees a request answered `RspOk` in the first cycles
+  after the drain rises, where the interface specification requires
+  `RspAborted` for every request not yet answered, and `reset_soft` of the
+  decoder sees a response for which the testbench holds no request.
 - `enc_record_errors` fails in test construction: on seed 1 the model builds
   a record stream without the error that the test asks for.
 - Coverage: `make coverage` measures 99.8 % of lines and 98.7 % of branches

@@ -85,7 +85,7 @@ about four minutes.
    * - ``arith_wr``
      - ``slp_arith_dec`` and ``slp_arith_enc``, free table rows
      - k-induction, depth 8, yices
-     - proved in 15 s (decoder) and 3 s (encoder), 2 covers each reached
+     - proved in 12 s (decoder) and 3 s (encoder), 2 covers each reached
        by step 4
 
 FIFO

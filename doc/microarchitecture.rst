@@ -17,16 +17,21 @@ Units
    * - Module
      - Variant
      - Contents
+   * - ``slp_core``
+     - both
+     - reset synchronizers, ``slp_job``, ``slp_err``, ``slp_ctx``,
+       ``slp_nbr`` and the statistics wiring, shared by both top levels
    * - ``slp_job``
      - both
      - registers, descriptor ring, job sequencing, table load, AXI4 master
-       with its read and write streams, completion ring, interrupt, soft reset
+       with its read and write streams, packet gate, completion ring,
+       interrupt, soft reset
    * - ``slp_err``
      - both
      - first error of the running job, abort, watchdog
    * - ``slp_ctx``
      - both
-     - two context banks, swap, init load, snapshot copy
+     - two context banks, swap, init load, copy-out of the active bank
    * - ``slp_bits_dec`` / ``slp_bits_enc``
      - dec / enc
      - emulation-prevention removal and bit window / bit packer and
@@ -57,7 +62,7 @@ A job that fails before it runs (descriptor check, read error on its
 descriptor, init states or first input data, or invalid tables) never
 raises ``head_valid_o``. It completes with its error as soon as it is
 the head, and the slice or record data already requested for it is dropped
-with ``slice_drop_o`` or ``rin_drop_o``.
+by the packet gate.
 
 The port holds a begin request until ``head_valid_o`` is high and then
 compares tags. On a match it pulses ``begin_o``. ``slp_job`` answers with a
@@ -83,10 +88,9 @@ The port pulses ``job_end_o`` once when the running job is finished:
 ``slp_err`` raises ``abort_o`` on the first error of the running job and
 holds it until the next ``job_start_i``. Every unit stops its work for the
 job on ``abort_i``, discards its queued work, and raises ``idle_o`` when
-nothing of the job is left in it. The bit window drops the rest of the
-job's slice packet, so ``idle_o`` of ``slp_bits_dec`` may take as long as
-the rest of the packet takes to arrive. ``slp_job`` cancels the job's read
-commands on abort so that the rest arrives quickly.
+nothing of the job is left in it. The packet gate drops the rest of the
+job's input packet, so no consumer waits for it, and ``slp_job`` cancels the
+job's read commands on abort so that the rest arrives quickly.
 
 After ``job_end_i``, ``slp_job`` waits for the B response of every data
 write of the job, writes the completion record, advances the completion head
@@ -104,11 +108,96 @@ beat of a burst that returned an error response. The job that owns the
 packet has been charged with the error, and the consumer treats the data as
 undefined.
 
-A consumer takes a packet only between ``job_start_i`` and the job's end. A
-``drop`` pulse tells the consumer to discard the next packet that it has not
-started, and ``abort_i`` makes it discard the rest of the current one. The
-stream delivers packets in job order, so a drop never touches the data of
-another job.
+The job input stream (slice bytes in the decoder, records in the encoder)
+passes a packet gate in ``slp_job`` before it reaches the engine as
+``in_beat_o``, ``in_valid_o`` and ``in_ready_i``. The gate passes only the
+running job's own packet, from the cycle after ``job_start_o``. It drops the
+packet of a job that fails before it runs, and the rest of the running job's
+packet from the first cycle of its abort or from its end. The stream
+delivers packets in job order, so the consumers (``slp_bits_dec`` and the
+encoder walks) never see another job's data and never empty a packet
+themselves.
+
+Bus buffers
+-----------
+
+Each stream of the AXI master has a buffer of its own, sized by the credit
+that keeps its bursts going at 100 cycles of memory latency. Buffers over
+4,096 bits are held in the ASAP7 register-file macros through
+``slp_ram_2p``, which has one write port and one read port and gives read
+data one cycle after the read. The wrapper uses ``fakeregfile_32x46`` for
+up to 32 words and ``fakeregfile_128x64`` for up to 128, one macro per
+column of 46 or 64 bits. A last column of up to a quarter of the macro
+width stays in flops. Arrays of 4,096 bits or less stay in flops.
+
+A read stream takes credit for a whole burst when the burst is loaded into
+the AR register, and gets it back one beat at a time as beats leave its
+buffer. A beat's credit is held for the AR register cycle, the memory
+latency, the R input register, the buffer write and the output stage,
+about 104 cycles at 100 cycles of latency, and the last beat of a burst 15
+cycles longer. A stream whose consumer takes one beat per cycle therefore
+needs about 120 beats of credit to keep the bus busy, and eight 16-beat
+bursts need 128. ``RdSlice`` and ``RdRecord`` get 128 beats. ``RdTable``
+feeds the initial states at eight per cycle, half a beat per cycle, into a
+load that overlaps the running job, and keeps 32 beats (two bursts).
+``RdDesc`` keeps two 4-beat descriptors.
+
+A write burst is issued once its beats are buffered, and W sends them from
+the next cycle on, so its buffer space is freed by W and not by the B
+response. The memory latency does not size a write buffer. 32 beats let
+one 16-beat burst fill while the one before it is sent. Write bursts in
+flight are bounded by the trackers (eight on ``WrRecord`` and ``WrSlice``,
+four on ``WrSnap``). The saved-set buffer holds exactly one set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Beats
+     - Bits per beat
+     - Bits
+     - Storage
+   * - ``RdDesc``
+     - 8
+     - 129
+     - 1,032
+     - flops
+   * - ``RdTable``
+     - 32
+     - 129
+     - 4,128
+     - 3 ``fakeregfile_32x46``
+   * - ``RdSlice``, ``RdRecord``
+     - 128
+     - 129
+     - 16,512
+     - 2 ``fakeregfile_128x64`` and 128 bits of flops each
+   * - ``WrRecord``
+     - 32
+     - 128
+     - 4,096
+     - flops
+   * - ``WrSlice``
+     - 32
+     - 144
+     - 4,608
+     - 3 ``fakeregfile_32x46`` and 192 bits of flops
+   * - ``WrCmpl``
+     - 2
+     - 128
+     - 256
+     - flops
+   * - ``WrSnap``
+     - 32
+     - 128
+     - 4,096
+     - flops
+
+A read beat carries its error flag beside the 128 data bits, and a slice
+write beat its 16 strobes. Synthesis removes the streams that a variant
+does not use, so the decoder holds the macros of ``RdTable`` and
+``RdSlice`` (five) and the encoder those of ``RdTable``, ``RdRecord`` and
+``WrSlice`` (eight).
 
 Decoder bit window
 ------------------
@@ -377,7 +466,9 @@ presented keeps its payload), and raises ``idle_o`` when no response is owed.
 Only the bus drain is timed against ``BUS_TIMEOUT``. ``slp_job`` stops issuing bursts, completes the W
 data of issued bursts, takes every R and B, and asserts ``eng_rst_req_o``
 once the bus and the port are idle. That reset reaches every unit and the
-registers through the reset synchronizer.
+registers through the reset synchronizer. The drain may withdraw an initial-state
+beat that ``slp_ctx`` has not taken, which is the one exception to the
+stable-valid rule on that interface, because the engine reset follows.
 
 Testbench probes
 ----------------

@@ -8,7 +8,7 @@ set macros [dict create]
 dict set paths slp_cabac_dec {
   decision_loop {-from {u_arith.range_q* u_arith.offset_q*} -to {u_arith.range_q* u_arith.offset_q*}}
   two_bin_decision {-through {u_arith.u_pair/*} -to {u_arith.range_q* u_arith.offset_q* u_arith.res_q*}}
-  context_read {-from {u_ctx.u_active.*} -to {u_arith.u_ctx/*}}
+  context_read {-from {u_core.u_ctx.u_active.*} -to {u_arith.u_ctx/*}}
   context_stage {-to {u_arith.u_ctx/*}}
   bypass_commit {-through {u_arith.u_bypass/*}}
 }
@@ -20,6 +20,29 @@ dict set paths slp_arith_dec {
 }
 
 # every macro of a build, as instance pattern and cell; nothing else may be one
-dict set macros slp_cabac_dec {{u_nbr.* fakeram7_256x32}}
-dict set macros slp_cabac_enc {{u_nbr.* fakeram7_256x32}}
+# bus buffers are given as stream path, cell and column count, one macro per column;
+# ? stands for each bracket of an index, which string match would read as a set
+proc buffer_macros {buffers} {
+  set list {}
+  foreach {path cell columns} $buffers {
+    for {set column 0} {$column < $columns} {incr column} {
+      lappend list [list "*u_axi.$path.*g_column?$column?.*" $cell]
+    }
+  }
+  return $list
+}
+
+set dec_buffers [buffer_macros {
+  g_rd?1?.u_rd fakeregfile_32x46 3
+  g_rd?2?.u_rd fakeregfile_128x64 2
+}]
+set enc_buffers [buffer_macros {
+  g_rd?1?.u_rd fakeregfile_32x46 3
+  g_rd?3?.u_rd fakeregfile_128x64 2
+  u_wr_slice fakeregfile_32x46 3
+}]
+
+dict set macros slp_cabac_dec [list {u_core.u_nbr.* fakeram7_256x32} {*}$dec_buffers]
+dict set macros slp_cabac_enc [list {u_core.u_nbr.* fakeram7_256x32} {*}$enc_buffers]
+dict set macros slp_job $dec_buffers
 dict set macros slp_nbr {{* fakeram7_256x32}}

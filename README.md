@@ -84,7 +84,7 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 | worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.284 | `make corrupt` |
 | job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
 | RTL lines and branches covered | 90 % | 99.8 % and 98.7 % | `make coverage` |
-| mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 1 proved, 0 waived | `make mutants` |
+| mutants killed or proved equivalent | 30, at most 2 waived | 28 killed, 1 proved, 0 waived (M15's line is gone) | `make mutants` |
 
 In the campaign the unflagged slices wrote only in-range coefficients, and
 the error codes equal the reference model's for every slice. The flagged
@@ -115,9 +115,14 @@ found by review, with its reason.
 - `make gate-sim` passes the smoke test on both netlists, but the
   testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
   they stay bound to signals that a netlist lacks.
-- Area: the AXI read and write buffers are about 33,000 flops because the
-  project has no two-port RAM wrapper yet (the ASAP7 register-file macros
-  would hold them).
+- Soft resets race the syntax port's responses at the rise of the drain:
+  `saved_reset` of the encoder (and `reset_soft` of the encoder before the
+  last merge of main) sees a request answered `RspOk` in the first cycles
+  after the drain rises, where the interface specification requires
+  `RspAborted` for every request not yet answered, and `reset_soft` of the
+  decoder sees a response for which the testbench holds no request.
+- `enc_record_errors` fails in test construction: on seed 1 the model builds
+  a record stream without the error that the test asks for.
 - Coverage: `make coverage` measures 99.8 % of lines and 98.7 % of branches
   after the listed exclusions (target 90 %), but three cover points of the
   test plan are not reached: eight reads and eight writes outstanding (the

@@ -1,6 +1,9 @@
 module slp_axi
   import slp_pkg::*;
-(
+#(
+    parameter logic [RdStreams-1:0] RdUsed = '1,
+    parameter logic [WrStreams-1:0] WrUsed = '1
+) (
     input logic clk_i,
     input logic rst_ni,
     output logic [AxiIdW-1:0] axi_awid_o,
@@ -164,8 +167,14 @@ module slp_axi
   logic [TmoSources-1:0] tmo_ack;
   logic [RdStreams-1:0] rd_idle;
 
+  // A stream that the variant leaves unused gets a small flop buffer, which synthesis removes
+  // with the rest of the stream. Macros of such a stream would be left in the netlist
+  // reference, where nothing matches them.
+  localparam int unsigned UnusedDepth = 2;
+
   for (genvar s = 0; s < RdStreams; s++) begin : g_rd
-    localparam int unsigned BufDepth = (s == RdDesc) ? 8 : (s == RdTable) ? 32 : 128;
+    localparam int unsigned BufDepth = !RdUsed[s] ? UnusedDepth :
+        (s == RdDesc) ? 8 : (s == RdTable) ? 32 : 128;
     localparam int unsigned InfoDepth = (s == RdDesc) ? 4 : 8;
     localparam int unsigned TrackDepth = (s == RdDesc || s == RdTable) ? 4 : 8;
 
@@ -281,7 +290,9 @@ module slp_axi
   logic [WrStreams-1:0][JobRing-1:0] wr_pending;
   logic [WrStreams-1:0] wr_idle;
 
-  slp_axi_wr_rec u_wr_rec (
+  slp_axi_wr_rec #(
+      .BufDepth(WrUsed[WrRecord] ? 32 : UnusedDepth)
+  ) u_wr_rec (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .drain_i    (drain_q),
@@ -311,7 +322,9 @@ module slp_axi
       .idle_o     (wr_idle[WrRecord])
   );
 
-  slp_axi_wr_slice u_wr_slice (
+  slp_axi_wr_slice #(
+      .BufDepth(WrUsed[WrSlice] ? 32 : UnusedDepth)
+  ) u_wr_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .drain_i    (drain_q),

@@ -507,7 +507,10 @@ module slp_job
   logic unused_snap_room;
   logic unused_snap_pending;
 
-  slp_axi u_axi (
+  slp_axi #(
+      .RdUsed(~(RdStreams'(1) << (Encoder ? RdSlice : RdRecord))),
+      .WrUsed(~(WrStreams'(1) << (Encoder ? WrRecord : WrSlice)))
+  ) u_axi (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .axi_awid_o      (axi_awid_o),

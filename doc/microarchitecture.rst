@@ -186,10 +186,10 @@ four on ``WrSnap``). The saved-set buffer holds exactly one set.
      - flops
 
 A read beat carries its error flag beside the 128 data bits, and a slice
-write beat its 16 strobes. Synthesis removes the streams that a variant
-does not use, so the decoder holds the macros of ``RdTable`` and
-``RdSlice`` (five) and the encoder those of ``RdTable``, ``RdRecord`` and
-``WrSlice`` (eight).
+write beat its 16 strobes. A stream that a variant does not use gets no
+macro and is removed in synthesis. The decoder holds the macros of
+``RdTable`` and ``RdSlice`` (five), and the encoder those of ``RdTable``,
+``RdRecord`` and ``WrSlice`` (eight).
 
 Decoder bit window
 ------------------

@@ -93,6 +93,12 @@ the next cycle, as in a flop buffer, so every latency below holds for both
 kinds. Sizes and macros are given in the microarchitecture document
 (section "Bus buffers").
 
+The parameters ``RdUsed`` and ``WrUsed`` (one bit per stream, all set by
+default) mark the streams that a variant uses. ``slp_job`` clears
+``RdSlice`` and ``WrRecord`` in the encoder and ``RdRecord`` and ``WrSlice``
+in the decoder. An unused stream gets a two-entry flop buffer and no macro,
+and synthesis removes it with the rest of the stream.
+
 Ports
 -----
 

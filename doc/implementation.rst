@@ -171,7 +171,9 @@ layouts cover.
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
      - ``fakeram7_256x32``, ``fakeregfile_32x46``, ``fakeregfile_128x64``
    * - ``MACRO_PLACE_HALO``
-     - 2 um by 2 um
+     - 4 um by 4 um, because with 2 um the router left spacing faults at the
+       register-file pins (all on M4 along one edge) in one placement of
+       ``slp_job``
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*`` (the fake macros have no layout)
    * - ``CORE_UTILIZATION``, ``CORE_ASPECT_RATIO``, ``CORE_MARGIN``

@@ -18,7 +18,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 MACRO_CELLS = fakeram7_256x32 fakeregfile_32x46 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach cell,$(MACRO_CELLS),$(PLATFORM_DIR)/lef/$(cell).lef)
 export ADDITIONAL_LIBS = $(foreach cell,$(MACRO_CELLS),$(PLATFORM_DIR)/lib/NLDM/$(cell).lib)
-export MACRO_PLACE_HALO = 2 2
+
+# The register files have every pin on M4 along one edge. With a 2 um halo the router left
+# spacing faults at those pins in one placement of slp_job, so the halo is 4 um.
+export MACRO_PLACE_HALO = 4 4
 # the fakeram macros have no layout of their own
 export GDS_ALLOW_EMPTY = fake.*
 

@@ -412,11 +412,14 @@ Timing and area
 
 The read buffers of ``RdTable``, ``RdSlice`` and ``RdRecord`` and the slice
 write buffer are held in register-file macros, and every other array is at
-most 4,096 bits of flops. ``make synth-unit UNIT=slp_job`` (decoder
-``slp_job``, which holds this unit) gives 41,952 cells, 11,658 of them
-registers, and 7,414 square micrometres of cells, against 83,653 cells,
-23,401 registers and 12,794 square micrometres with the buffers in flops.
-The slack of the layout estimate is 201 ps at 3.0 ns.
+most 4,096 bits of flops. The decoder's ``slp_job``, which holds this unit,
+synthesizes to 41,987 cells, 11,659 of them registers, and 7,414 square
+micrometres of cells, against 83,653 cells, 23,401 registers and 12,794
+square micrometres with the buffers in flops (``make synth-unit
+UNIT=slp_job``). ``make pnr-slp_job`` routes it with its five macros
+without router DRC violations, meets setup and hold at both corners (worst
+setup slack 259.9 ps at WC) and proves the routed netlist equal to the
+RTL.
 
 Checks
 ------

@@ -115,14 +115,18 @@ found by review, with its reason.
 - `make gate-sim` passes the smoke test on both netlists, but the
   testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
   they stay bound to signals that a netlist lacks.
-- `reset_soft` of the encoder fails with seed 1 (and on earlier commits with
-  seed 5): when the soft reset drain starts while the context store is
-  taking initial-state beats, `slp_job` withdraws the beat that the context
-  store has not yet taken, and the context store's handshake assertion
-  (`init_beat_hold`) fires before the engine reset arrives. The withdrawal
-  breaks the stable-valid rule of the microarchitecture document; either the
-  beat must be held until the engine reset or the rule must name this
-  exception.
+- `reset_soft` of the encoder depends on the seed. It passes with seed 1,
+  the seed of continuous integration, but fails with other seeds in two
+  ways, on the main branch as well (seeds 6 and 7 at commit 0263c11). When
+  the soft reset drain starts while the context store is taking
+  initial-state beats, `slp_job` withdraws a beat that has not been taken,
+  and the context store's assertion `init_beat_hold` fires before the engine
+  reset arrives. The withdrawal breaks the stable-valid rule of the
+  microarchitecture document, so either the beat must be held until the
+  engine reset or the rule must name this exception. Otherwise a request
+  answered `RspOk` in the cycles between the CTRL write and the drain
+  reaching the port is counted as a failure, because the testbench expects
+  every waiting request to be aborted.
 - Coverage: `make coverage` measures 99.8 % of lines and 98.7 % of branches
   after the listed exclusions (target 90 %), but three cover points of the
   test plan are not reached: eight reads and eight writes outstanding (the

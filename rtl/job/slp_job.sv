@@ -563,7 +563,10 @@ module slp_job
       (rec_valid_i && !rec_ready_o));
 
   // The bus side keeps the pin reset, so a soft reset never abandons a transaction.
-  slp_axi u_axi (
+  slp_axi #(
+      .RdUsed(~(RdStreams'(1) << (Encoder ? RdSlice : RdRecord))),
+      .WrUsed(~(WrStreams'(1) << (Encoder ? WrRecord : WrSlice)))
+  ) u_axi (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .axi_awid_o      (axi_awid_o),

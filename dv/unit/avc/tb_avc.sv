@@ -996,8 +996,8 @@ module avc_enc_env (
       rin <= '0;
       abort_q <= 1'b0;
     end else begin
-      abort_q <= abort;
       logic busy;
+      abort_q <= abort;
       busy = rin_valid;
       if (rin_valid && rin_ready) begin
         void'(beats.pop_front());

@@ -471,8 +471,27 @@ module slp_hevc_dec_req
                 cand_sb_src[c] == 2'd3 && cand[c].sb == rs_i.last_sb)
   end
 
-  assign ctx = (pick == PickC) ? cand_ctx[PickPre] : cand_ctx[pick];
-  assign ctx_ok = (pick == PickC) || cand_ok[pick];
+  // C takes the contexts of the first candidate, which it never reads
+  always_comb begin
+    case (pick)
+      PickA: begin
+        ctx = cand_ctx[PickA];
+        ctx_ok = cand_ok[PickA];
+      end
+      PickB: begin
+        ctx = cand_ctx[PickB];
+        ctx_ok = cand_ok[PickB];
+      end
+      PickC: begin
+        ctx = cand_ctx[PickPre];
+        ctx_ok = 1'b1;
+      end
+      default: begin
+        ctx = cand_ctx[PickPre];
+        ctx_ok = cand_ok[PickPre];
+      end
+    endcase
+  end
   assign want_ok = want && ctx_ok;
 
   slp_hevc_dec_form u_form (

@@ -307,8 +307,8 @@ package slp_hevc_pkg;
   // contexts that depend on the block alone: the last position prefix bins of x and y with
   // whether each equals the next, and greater1 and greater2 by {ctxSet, greater1Ctx}
   typedef struct packed {
-    logic [1:0][11:0][CtxW-1:0] last;
-    logic [1:0][11:0] last_same_next;
+    logic [1:0][15:0][CtxW-1:0] last;
+    logic [1:0][15:0] last_same_next;
     logic [15:0][CtxW-1:0] gt1;
     logic [3:0][CtxW-1:0] gt2;
   } slp_hevc_blk_ctx_t;
@@ -1026,10 +1026,10 @@ package slp_hevc_pkg;
     slp_hevc_blk_ctx_t t;
     t = '0;
     for (int y = 0; y < 2; y++) begin
-      for (int b = 0; b < 12; b++) begin
+      for (int b = 0; b < 16; b++) begin
         t.last[y][b] = last_ctx(log2_size, c_idx, y != 0, 4'(b));
       end
-      for (int b = 0; b < 11; b++) begin
+      for (int b = 0; b < 15; b++) begin
         t.last_same_next[y][b] = (t.last[y][b] == t.last[y][b+1]);
       end
     end

@@ -236,7 +236,8 @@ The synthesis and layout figures below were measured on the RTL of commit
 1ce3d14 with the constraints and scripts described here, and the gate-level
 simulation on commit 6d19d63. The setup figures of the H.265 walks and the
 watchdog, in the ``context_stage`` row of the named paths and in the table
-after it, were measured on commit 1d46371.
+after it, were measured on commit 180b060 for the decoder and 2b6e198 for the
+encoder, whose RTL is the same for that build.
 
 Synthesis of the builds (``make synth``):
 
@@ -298,25 +299,24 @@ Named paths of the decoder (``make synth``), by ideal clocks:
      - +1,734.0 ps
      - 24
    * - ``context_stage``
-     - ``u_hevc.u_req.seq_q[92]`` to ``u_arith.u_ctx/a_row_q[66]``
-     - -128.4 ps
-     - 46
+     - ``u_arith.range_q[7]`` to ``u_arith.u_ctx/a_row_q[66]``
+     - -121.1 ps
+     - 47
    * - ``bypass_commit``
      - ``u_arith.used_q[4]`` to ``u_arith.u_ctx/a_row_q[67]``
      - +84.4 ps
      - 54
 
 The two-bin decision loop and the bypass commit meet the clock. The worst path
-of the decoder ends in the context stage and starts at the phase register of
-the H.265 request walk: the phase chooses the walk's candidate states, whose
-contexts go through the port into the bank read. The engine's result no
-longer reaches the context read through the walk's state logic, because the
-result only picks among candidates formed from registers. All 64 failing
-endpoints of the decoder are context stage registers reached from the walk's
-phase register. The bank read alone leaves 1.6 ns.
+of the decoder ends in the context stage and starts at the engine's range
+register, inside ``slp_arith_dec``. It is the worst path of all 64 failing
+endpoints. The H.265 walk forms its requests from candidate states and
+context tables held in registers, and the engine's result only picks among
+them, so no path through the walk is the worst of a context stage register.
+The bank read alone leaves 1.5 ns.
 
 Setup paths of the H.265 walks and the watchdog (``make synth``), worst slack
-with ideal clocks, before (commit 1ce3d14) and after (commit 1d46371):
+with ideal clocks, before (commit 1ce3d14) and after:
 
 .. list-table::
    :header-rows: 1
@@ -326,37 +326,35 @@ with ideal clocks, before (commit 1ce3d14) and after (commit 1d46371):
      - After
    * - decoder, result register through the walk into the context stage
      - -259.6 ps
-     - not among the failing endpoints
-   * - decoder, walk phase register into the context stage
-     - not reported apart
-     - -128.4 ps
+     - not the worst path of any context stage register
    * - decoder, walk sequence register to its descriptor register
      - -104.8 ps
-     - +45.5 ps or more (worst path into ``u_hevc``)
+     - +197.4 ps or more (worst path into ``u_hevc``)
    * - encoder, H.265 emit stage, mask register to buffer register
      - -252.2 ps
-     - +228.1 ps or more (worst path into ``u_hevc``)
+     - +61.2 ps or more (worst path into ``u_hevc``)
    * - encoder, watchdog budget sum to the budget register
      - -160.7 ps
-     - +100.9 ps or more (worst path into ``u_err``)
+     - +68.8 ps or more (worst path into ``u_core``, in ``u_err``)
    * - decoder build, worst slack / total negative slack
      - -259.6 ps / -24,654.8 ps
-     - -128.4 ps / -5,847.1 ps
+     - -121.1 ps / -5,604.6 ps
    * - decoder build, slack by the layout estimate
      - +9 ps
-     - +44 ps
+     - +5 ps
    * - encoder build, worst slack / total negative slack
      - -252.2 ps / -18,999.5 ps
-     - +58.4 ps / 0 ps
+     - -100.8 ps / -148.2 ps
    * - encoder build, slack by the layout estimate
      - +56 ps
-     - +7 ps
+     - +11 ps
 
-The targets are those of the synthesis table above. The encoder emit stage
-now builds, binarizes and inserts its bypass strings in three stages, and the
-watchdog sums its budget in three steps of adders no wider than 33 bits. The
-worst path into ``u_err`` has +223.0 ps in the decoder and +100.9 ps in the
-encoder.
+The targets are those of the synthesis table above. The worst path of the
+encoder runs inside its arithmetic coder, from ``u_arith.u_out.seq_len_q[4]``
+to ``u_arith.u_out.run_q[34]``. The encoder emit stage builds, binarizes and
+inserts its bypass strings in three stages, and the watchdog sums its budget
+in three steps of adders no wider than 33 bits. The worst path into
+``u_core`` of the decoder is in ``u_err`` too, with +102.2 ps.
 
 Layout of the units (``make pnr``). Every unit had every signal net routed
 and no violation in the router's DRC report. Cells are those of the routed
@@ -576,12 +574,12 @@ Not run or not passed
   trial on the routed decoder of an earlier commit, without the reset named,
   ended without an answer after an hour (exit 2), because no relation between
   the registers was found.
-* The ideal-clock slack of synthesis (``make synth``) of the decoder is
-  -128.4 ps (``u_hevc.u_req.seq_q[92]`` to ``u_arith.u_ctx/a_row_q[66]``,
-  46 cells, commit 1d46371): the H.265 walk's phase register chooses the
-  candidate whose contexts are read in the same cycle. The encoder meets the
-  clock with ideal clocks (+58.4 ps), and the estimate of the layout meets it
-  in both builds.
+* The ideal-clock slack of synthesis (``make synth``) is negative in both
+  builds, in the arithmetic engines: -121.1 ps in the decoder
+  (``u_arith.range_q[7]`` to ``u_arith.u_ctx/a_row_q[66]``, 47 cells, commit
+  180b060) and -100.8 ps in the encoder (``u_arith.u_out.seq_len_q[4]`` to
+  ``u_arith.u_out.run_q[34]``, commit 2b6e198). The estimate of the layout
+  meets the clock in both builds.
 * With a hold uncertainty of 60 ps, hold repair reached its buffer limit in
   ``slp_ctx``, ``slp_arith_dec``, ``slp_avc_dec`` and ``slp_port_dec`` and hold
   failed at BC by up to 17.2 ps. The hold uncertainty is 20 ps since, for the

@@ -99,13 +99,13 @@ each with the target that measured it.
 Each line is a missed target, a failing or missing check, or a weakness
 found by review, with its reason.
 
-- Timing: `make synth` leaves -128.4 ps of worst setup slack at the slow
-  corner with ideal clocks in the decoder (-5,847 ps in total, +44 ps by the
-  layout estimate). The encoder meets the clock (+58.4 ps, and +7 ps by the
-  estimate). Every failing decoder path runs from the phase register of the
-  H.265 request walk, through the choice of its candidate contexts and the
-  port, into the context read. The engine's result no longer takes that path
-  (`doc/implementation.rst`).
+- Timing: `make synth` leaves negative setup slack at the slow corner with
+  ideal clocks in the arithmetic engines of both builds: -121.1 ps in the
+  decoder (the range register into the context stage, -5,605 ps in total) and
+  -100.8 ps in the encoder (inside its output stage, -148 ps in total). The
+  layout estimate meets the clock in both (+5 ps and +11 ps). The worst path
+  of every failing endpoint starts in an arithmetic engine, none in the H.265
+  walks or the watchdog (`doc/implementation.rst`).
 - Layout: `make pnr` takes the builds (over 200,000 cells each) unit by
   unit. Every unit routes without router DRC violations, but `slp_hevc_dec`
   misses setup at the slow corner by 10.9 ps (bin result to next bin

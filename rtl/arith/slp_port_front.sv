@@ -214,6 +214,8 @@ module slp_port_front
 
   // response output
   logic out_valid_q;
+  logic out_fresh_q;
+  logic rsp_held;
   slp_syn_rsp_t out_q;
 
   // control
@@ -541,21 +543,39 @@ module slp_port_front
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
+      out_fresh_q <= 1'b0;
       out_q <= '0;
-    end else if (rob_pop) begin
-      out_valid_q <= 1'b1;
-      out_q.op <= rob_q[rob_rd_q].op;
-      out_q.status <= rob_q[rob_rd_q].status;
-      out_q.value <= rob_q[rob_rd_q].value;
-      out_q.cbf <= rob_q[rob_rd_q].cbf;
-      out_q.sb_count <= rob_q[rob_rd_q].sb_count;
-    end else if (syn_rsp_ready_i) begin
-      out_valid_q <= 1'b0;
+    end else begin
+      out_fresh_q <= rob_pop;
+      if (rob_pop) begin
+        out_valid_q <= 1'b1;
+        out_q.op <= rob_q[rob_rd_q].op;
+        out_q.status <= drain_i ? RspAborted : rob_q[rob_rd_q].status;
+        out_q.value <= rob_q[rob_rd_q].value;
+        out_q.cbf <= rob_q[rob_rd_q].cbf;
+        out_q.sb_count <= rob_q[rob_rd_q].sb_count;
+      end else begin
+        if (syn_rsp_ready_i) begin
+          out_valid_q <= 1'b0;
+        end
+        if (drain_i && out_fresh_q) begin
+          out_q.status <= RspAborted;
+        end
+      end
+    end
+  end
+
+  // a response loaded in the cycle before the drain is first shown in it, so it leaves as
+  // RspAborted; only a response shown before the drain keeps its status
+  always_comb begin
+    syn_rsp_o = out_q;
+    if (drain_i && out_fresh_q) begin
+      syn_rsp_o.status = RspAborted;
     end
   end
 
   assign syn_rsp_valid_o = out_valid_q;
-  assign syn_rsp_o = out_q;
+  assign rsp_held = out_valid_q && !syn_rsp_ready_i;
 
   // the oldest residual block still owed
   slp_fifo #(
@@ -789,6 +809,8 @@ module slp_port_front
   `SLP_ASSERT(own_walk_exclusive, !(own_issue && (resid_open_q != '0)))
   `SLP_ASSERT(start_after_begin, job_start_i && !drain_i |-> state_q == JobStarting)
   `SLP_ASSERT(no_request_in_drain, drain_i |-> !syn_req_ready_o)
+  `SLP_ASSERT(drain_new_rsp_aborted, drain_i && syn_rsp_valid_o && !$past(rsp_held)
+                                     |-> syn_rsp_o.status == RspAborted)
   `SLP_ASSERT(rob_in_range, rob_count_q <= RobCountW'(RobDepth))
   `SLP_ASSERT(done_has_block, walk_done && running && !drain_i |-> done_idx_valid)
   `SLP_ASSERT(resid_count_bounded, resid_open_q >= (ResidDepth + 1)'(resid_count))

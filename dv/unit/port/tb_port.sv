@@ -293,6 +293,12 @@ module port_env
   int jobs_started;
   bit drain_phase;
   int drain_count;
+  bit rsp_hold;
+  bit rsp_take;
+  bit rsp_held;
+  bit drain_was;
+  int drain_new_rsp;
+  int drain_first_new_rsp;
   int seq_next;
   int walk_seq;
   bit res_walk;
@@ -684,7 +690,25 @@ module port_env
   // response checker
   always @(posedge clk) begin
     if (rst_n) begin
-      syn_rsp_ready <= ($urandom_range(0, 3) != 0);
+      syn_rsp_ready <= rsp_take || (!rsp_hold && $urandom_range(0, 3) != 0);
+
+      // a response first shown during the drain must be RspAborted, one shown before keeps
+      // its payload
+      if (drain && syn_rsp_valid && !rsp_held) begin
+        drain_new_rsp++;
+        if (!drain_was) drain_first_new_rsp++;
+        if (syn_rsp.status != RspAborted) begin
+          fail($sformatf(
+               "%s answered %s, first shown in drain cycle %s",
+               syn_rsp.op.name(),
+               syn_rsp.status.name(),
+               drain_was ? "two or later" : "one"
+               ));
+        end
+      end
+      rsp_held  <= syn_rsp_valid && !syn_rsp_ready;
+      drain_was <= drain;
+
       if (syn_rsp_valid && syn_rsp_ready) begin
         exp_rsp_t exp;
         responses++;
@@ -742,6 +766,8 @@ module port_env
       end
     end else begin
       syn_rsp_ready <= 1'b0;
+      rsp_held <= 1'b0;
+      drain_was <= 1'b0;
     end
   end
 
@@ -1210,6 +1236,10 @@ module port_env
     void'($urandom(seed));
     drain = 1'b0;
     drain_phase = 1'b0;
+    rsp_hold = 1'b0;
+    rsp_take = 1'b0;
+    drain_new_rsp = 0;
+    drain_first_new_rsp = 0;
     head_job = 0;
     responses = 0;
     for (int j = 0; j < NumJobs; j++) begin
@@ -1286,6 +1316,28 @@ module port_env
       end
     end
 
+    // hold the response channel so that completed responses wait in the reorder buffer, then
+    // take the shown one in the cycle before the drain so that the next is first shown in it
+    if (drain_mode == 0) begin
+      for (int i = 0; i < 6; i++) begin
+        slp_syn_req_t req;
+        logic [15:0] result;
+        req = make_req(SynRegular);
+        req.ctx = 9'($urandom);
+        result = 16'($urandom_range(0, 1));
+        if (Encoder) req.value = result;
+        add(NumJobs - 1, req, 1, 0, 1, result);
+      end
+      @(negedge clk);
+      rsp_hold = 1'b1;
+      repeat (40) @(negedge clk);
+      rsp_hold = 1'b0;
+      rsp_take = 1'b1;
+      @(negedge clk);
+      rsp_take = 1'b0;
+      @(posedge clk);
+    end
+
     // drain with the last job open and requests in flight; requests not yet accepted stay
     // unanswered
     drain_phase = 1'b1;
@@ -1327,6 +1379,11 @@ module port_env
     $display("%s: jobs %0d, responses %0d (%0d ok, %0d aborted), drain mode %0d",
              Encoder ? "encoder" : "decoder", jobs_ended, responses, ok_responses,
              aborted_responses, drain_mode);
+    $display("%s: responses first shown in the drain %0d, in its first cycle %0d",
+             Encoder ? "encoder" : "decoder", drain_new_rsp, drain_first_new_rsp);
+    if (drain_mode == 0 && drain_first_new_rsp == 0) begin
+      fail("no response first shown in the first cycle of the drain");
+    end
     $display("%s: stall cycles issue %0d, window %0d, memory %0d, init %0d, walk %0d, syntax %0d",
              Encoder ? "encoder" : "decoder", stall_cycles[0], stall_cycles[1], stall_cycles[3],
              stall_cycles[4], stall_cycles[5], stall_cycles[6]);

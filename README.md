@@ -115,12 +115,12 @@ found by review, with its reason.
 - `make gate-sim` passes the smoke test on both netlists, but the
   testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
   they stay bound to signals that a netlist lacks.
-- Soft resets race the syntax port's responses at the rise of the drain:
-  `saved_reset` of the encoder (and `reset_soft` of the encoder before the
-  last merge of main) sees a request answered `RspOk` in the first cycles
-  after the drain rises, where the interface specification requires
-  `RspAborted` for every request not yet answered, and `reset_soft` of the
-  decoder sees a response for which the testbench holds no request.
+- `reset_soft` of the decoder fails in its testbench. A request that the
+  parser presents when the drain rises is accepted after the engine reset,
+  ahead of the request that the test sends after the reset. The test counts
+  that acceptance as its own, finds no response owed and forgets its
+  requests while its own one is still unanswered, so the port's
+  `RspAborted` for it is reported as a response without a request.
 - `enc_record_errors` fails in test construction: on seed 1 the model builds
   a record stream without the error that the test asks for.
 - Coverage: `make coverage` measures 99.8 % of lines and 98.7 % of branches

@@ -231,9 +231,11 @@ Soft reset
 While ``drain_i`` is high the port accepts no new request
 (``syn_req_ready_o`` is low) and issues nothing. Every owed response that is
 not yet complete becomes ``RspAborted``, and the requests left in the input
-queue are answered ``RspAborted`` in order. Responses completed before
-``drain_i`` keep their status, and the response register keeps its payload
-until it is taken.
+queue are answered ``RspAborted`` in order. A response that was complete
+but not yet shown also leaves as ``RspAborted``, including one loaded into
+the response register in the cycle before the drain reaches the port. Only a
+response already shown before ``drain_i`` rose keeps its payload until it is
+taken, and the assertion ``drain_new_rsp_aborted`` checks this.
 
 A begin that waits for ``job_start_i`` when ``drain_i`` rises is answered
 ``RspAborted`` at once, because ``slp_job`` stops offering the head and the

@@ -171,8 +171,9 @@ module slp_test_reset;
             "IRQ_STATUS %h after the soft reset, expected SOFT_RESET_DONE alone", value));
       tb_top.u_env.cycles(8);
       check(tb_top.u_syn.accepted > accepted, "syntax request not accepted after the soft reset");
-      while (tb_top.u_syn.owed() != 0 && cycle - start < 200000) tb_top.u_env.cycles(8);
-      check(tb_top.u_syn.owed() == 0, "requests left unanswered by the soft reset");
+      // wait for the queued requests too, which may still be presented after the reset
+      while (!tb_top.u_syn.idle() && cycle - start < 200000) tb_top.u_env.cycles(8);
+      check(tb_top.u_syn.idle(), "requests left unsent or unanswered by the soft reset");
       tb_top.u_apb.allow_waits = 0;
       soft_reset_window = 0;
       tb_top.u_env.reg_write(RegIrqStatus, 32'h7F);

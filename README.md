@@ -115,12 +115,6 @@ found by review, with its reason.
 - `make gate-sim` passes the smoke test on both netlists, but the
   testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
   they stay bound to signals that a netlist lacks.
-- `reset_soft` of the decoder fails in its testbench. A request that the
-  parser presents when the drain rises is accepted after the engine reset,
-  ahead of the request that the test sends after the reset. The test counts
-  that acceptance as its own, finds no response owed and forgets its
-  requests while its own one is still unanswered, so the port's
-  `RspAborted` for it is reported as a response without a request.
 - `enc_record_errors` fails in test construction: on seed 1 the model builds
   a record stream without the error that the test asks for.
 - Coverage: `make coverage` measures 99.8 % of lines and 98.7 % of branches
@@ -129,11 +123,6 @@ found by review, with its reason.
   decoder reaches 7 and 8, the encoder 6 and 2), and two context writes on
   one context in a cycle. They are listed in `dv/coverage/known_misses.txt`,
   so the target reports them without failing.
-- Streams that combine wavefronts with dependent slice segments ending inside
-  a row need two context snapshots and are not served (one snapshot bank).
-- The job sequencer treats a not-run job between a snapshot job and its
-  predecessor as invalidating the snapshot, while the specification and the
-  reference model keep it valid; no test exercises this case.
 - `ErrLastPos` cannot be reached from a bitstream, because the last-position
   binarization bounds the position; the check stays as a guard and has no
   test.

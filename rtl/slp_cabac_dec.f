@@ -30,6 +30,7 @@ rtl/arith/slp_arith_ctx_dec.sv
 rtl/arith/slp_arith_pair_dec.sv
 rtl/arith/slp_arith_bypass_dec.sv
 rtl/arith/slp_arith_dec.sv
+rtl/arith/slp_port_rob.sv
 rtl/arith/slp_port_front.sv
 rtl/arith/slp_port_dec.sv
 rtl/avc/slp_avc_pkg.sv

@@ -284,18 +284,18 @@ module port_dec_props
       u_port.u_front.u_in_fifo.mem_q[1'(u_port.u_front.u_in_fifo.rd_ptr_q + in_pos)];
   assign in_op = in_entry.op;
 
-  assign out_count = 4'(u_port.u_front.out_valid_q);
+  assign out_count = 4'(u_port.u_front.u_rob.out_valid_q);
   assign starting = 4'(u_port.u_front.state_q == PortStarting);
   assign watch_pos = watch_index_i - rsp_count_q;
   assign rob_pos = watch_pos - out_count;
-  assign in_pos = rob_pos - u_port.u_front.rob_count_q - starting;
+  assign in_pos = rob_pos - u_port.u_front.u_rob.rob_count_q - starting;
 
   always_comb begin
     if (watch_pos < out_count) begin
-      watch_place_op = u_port.u_front.out_q.op;
-    end else if (rob_pos < u_port.u_front.rob_count_q) begin
-      watch_place_op = u_port.u_front.rob_q[3'(u_port.u_front.rob_rd_q + rob_pos)].op;
-    end else if (rob_pos < 4'(u_port.u_front.rob_count_q + starting)) begin
+      watch_place_op = u_port.u_front.u_rob.out_q.op;
+    end else if (rob_pos < u_port.u_front.u_rob.rob_count_q) begin
+      watch_place_op = u_port.u_front.u_rob.rob_q[3'(u_port.u_front.u_rob.rob_rd_q + rob_pos)].op;
+    end else if (rob_pos < 4'(u_port.u_front.u_rob.rob_count_q + starting)) begin
       watch_place_op = SynBegin;
     end else begin
       watch_place_op = in_op;
@@ -348,15 +348,16 @@ module port_dec_props
       end
 
       // auxiliary invariants: queue pointers and counts
-      assert (u_port.u_front.rob_count_q <= 4'd8);
-      assert (u_port.u_front.rob_wr_q == 3'(u_port.u_front.rob_rd_q + u_port.u_front.rob_count_q));
+      assert (u_port.u_front.u_rob.rob_count_q <= 4'd8);
+      assert (u_port.u_front.u_rob.rob_wr_q ==
+              3'(u_port.u_front.u_rob.rob_rd_q + u_port.u_front.u_rob.rob_count_q));
       assert (u_port.u_front.u_in_fifo.count_q <= 2'd2);
       assert (u_port.u_front.u_in_fifo.wr_ptr_q ==
               1'(u_port.u_front.u_in_fifo.rd_ptr_q + u_port.u_front.u_in_fifo.count_q));
-      assert (owed == 4'(out_count + u_port.u_front.rob_count_q + starting +
+      assert (owed == 4'(out_count + u_port.u_front.u_rob.rob_count_q + starting +
                          u_port.u_front.u_in_fifo.count_q));
       if (u_port.u_front.state_q == PortStarting) begin
-        assert (u_port.u_front.rob_count_q <= 4'd7);
+        assert (u_port.u_front.u_rob.rob_count_q <= 4'd7);
       end
       assert (u_port.u_front.state_q <= PortFailed);
       if (u_port.u_front.rem_valid_q) begin

@@ -95,7 +95,6 @@ module slp_port_front
   `include "slp_assert.svh"
 
   localparam int unsigned InDepth = 2;
-  localparam int unsigned RobCountW = $clog2(RobDepth + 1);
   localparam int unsigned ResidDepth = 4;
 
   typedef enum logic [1:0] {
@@ -112,20 +111,16 @@ module slp_port_front
     JobFailed
   } job_state_e;
 
-  // one owed response, completed in place and retired in request order
+  // the fields of a new reorder buffer entry
   typedef struct packed {
     slp_syn_op_e op;
     logic done;
     slp_rsp_status_e status;
     logic [15:0] value;
-    logic cbf;
-    logic [SbCountW-1:0] sb_count;
-  } rob_entry_t;
+  } rob_push_t;
 
   // outputs left open
   logic [$clog2(InDepth+1)-1:0] unused_in_count;
-  logic unused_done_idx_ready;
-  logic [RobCountW-1:0] unused_done_idx_count;
   logic unused_inputs;
 
   // request input, closed until the first cycle after reset and during a drain
@@ -202,21 +197,12 @@ module slp_port_front
   logic [ResidDepth:0] resid_open_q;
 
   // reorder buffer
-  rob_entry_t rob_q[RobDepth];
-  rob_entry_t rob_d[RobDepth];
-  logic [RobW-1:0] rob_wr_q;
-  logic [RobW-1:0] rob_rd_q;
-  logic [RobCountW-1:0] rob_count_q;
   logic rob_push;
-  rob_entry_t rob_push_entry;
-  logic rob_pop;
+  rob_push_t rob_push_entry;
   logic rob_free;
-
-  // response output
-  logic out_valid_q;
-  logic out_fresh_q;
-  logic rsp_held;
-  slp_syn_rsp_t out_q;
+  logic rob_empty;
+  logic [RobW-1:0] rob_wr;
+  logic job_finish;
 
   // control
   logic kill;
@@ -235,8 +221,6 @@ module slp_port_front
   logic [4:0] group_count;
 
   logic done_idx_push;
-  logic done_idx_valid;
-  logic [RobW-1:0] done_idx;
   logic resid_push;
   logic resid_valid;
   logic resid_ready;
@@ -246,7 +230,6 @@ module slp_port_front
 
   assign is_hevc = (job_cfg_i.standard == StdHevc);
   assign running = (state_q == JobRunning);
-  assign rob_free = (rob_count_q != RobCountW'(RobDepth));
 
   // abort, own error or drain ends every owed response of the job
   assign kill = drain_i ||
@@ -461,137 +444,45 @@ module slp_port_front
     end
   end
 
-  // reorder buffer update
-  always_comb begin
-    for (int i = 0; i < RobDepth; i++) begin
-      rob_d[i] = rob_q[i];
-    end
-    job_end_d = 1'b0;
+  // job end
+  assign job_finish = (state_q == JobEnding) && finish_i && !abort_i;
+  assign job_end_d = job_finish || (state_q == JobFailed && abort_seen_q && eng_idle_i && snap_idle);
 
-    // results completed by the variant
-    if (upd_valid_i) begin
-      rob_d[upd_idx_i].done   = upd_done_i;
-      rob_d[upd_idx_i].status = upd_status_i;
-      rob_d[upd_idx_i].value  = upd_value_i;
-    end
-
-    // snapshot copy complete
-    if (snap_done && snap_owed_q) begin
-      rob_d[snap_idx_q].done = 1'b1;
-    end
-
-    // residual blocks done
-    if (walk_done && done_idx_valid && running && !drain_i) begin
-      rob_d[done_idx].done = 1'b1;
-      rob_d[done_idx].cbf = walk_done_cbf;
-      rob_d[done_idx].sb_count = walk_done_sb_count;
-    end
-
-    // regular end of the job
-    if (state_q == JobEnding && finish_i && !abort_i) begin
-      job_end_d = 1'b1;
-      rob_d[end_idx_q].done = 1'b1;
-      rob_d[end_idx_q].status = RspEnded;
-    end
-    if (state_q == JobFailed && abort_seen_q && eng_idle_i && snap_idle) begin
-      job_end_d = 1'b1;
-    end
-
-    if (kill) begin
-      for (int i = 0; i < RobDepth; i++) begin
-        if (!rob_q[i].done) begin
-          rob_d[i].done   = 1'b1;
-          rob_d[i].status = RspAborted;
-        end
-      end
-    end
-
-    if (rob_push) begin
-      rob_d[rob_wr_q] = rob_push_entry;
-      if (kill) begin
-        rob_d[rob_wr_q].done   = 1'b1;
-        rob_d[rob_wr_q].status = RspAborted;
-      end
-    end
-  end
-
-  assign rob_pop = rob_q[rob_rd_q].done && (rob_count_q != '0) && (!out_valid_q || syn_rsp_ready_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < RobDepth; i++) begin
-        rob_q[i] <= '0;
-      end
-      rob_wr_q <= '0;
-      rob_rd_q <= '0;
-      rob_count_q <= '0;
-    end else begin
-      for (int i = 0; i < RobDepth; i++) begin
-        rob_q[i] <= rob_d[i];
-      end
-      if (rob_push) begin
-        rob_wr_q <= rob_wr_q + 1'b1;
-      end
-      if (rob_pop) begin
-        rob_rd_q <= rob_rd_q + 1'b1;
-      end
-      rob_count_q <= rob_count_q + RobCountW'(rob_push) - RobCountW'(rob_pop);
-    end
-  end
-
-  // response output
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_fresh_q <= 1'b0;
-      out_q <= '0;
-    end else begin
-      out_fresh_q <= rob_pop;
-      if (rob_pop) begin
-        out_valid_q <= 1'b1;
-        out_q.op <= rob_q[rob_rd_q].op;
-        out_q.status <= drain_i ? RspAborted : rob_q[rob_rd_q].status;
-        out_q.value <= rob_q[rob_rd_q].value;
-        out_q.cbf <= rob_q[rob_rd_q].cbf;
-        out_q.sb_count <= rob_q[rob_rd_q].sb_count;
-      end else begin
-        if (syn_rsp_ready_i) begin
-          out_valid_q <= 1'b0;
-        end
-        if (drain_i && out_fresh_q) begin
-          out_q.status <= RspAborted;
-        end
-      end
-    end
-  end
-
-  // a response loaded in the cycle before the drain is first shown in it, so it leaves as
-  // RspAborted; only a response shown before the drain keeps its status
-  always_comb begin
-    syn_rsp_o = out_q;
-    if (drain_i && out_fresh_q) begin
-      syn_rsp_o.status = RspAborted;
-    end
-  end
-
-  assign syn_rsp_valid_o = out_valid_q;
-  assign rsp_held = out_valid_q && !syn_rsp_ready_i;
-
-  // the oldest residual block still owed
-  slp_fifo #(
-      .Width(RobW),
-      .Depth(RobDepth)
-  ) u_done_idx (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (kill || job_start_i),
-      .push_valid_i(done_idx_push),
-      .push_ready_o(unused_done_idx_ready),
-      .push_data_i (rob_wr_q),
-      .pop_valid_o (done_idx_valid),
-      .pop_ready_i (walk_done && running),
-      .pop_data_o  (done_idx),
-      .count_o     (unused_done_idx_count)
+  // reorder buffer and response register
+  slp_port_rob #(
+      .RobDepth(RobDepth)
+  ) u_rob (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .drain_i         (drain_i),
+      .kill_i          (kill),
+      .job_start_i     (job_start_i),
+      .push_i          (rob_push),
+      .push_op_i       (rob_push_entry.op),
+      .push_done_i     (rob_push_entry.done),
+      .push_status_i   (rob_push_entry.status),
+      .push_value_i    (rob_push_entry.value),
+      .free_o          (rob_free),
+      .empty_o         (rob_empty),
+      .wr_idx_o        (rob_wr),
+      .upd_valid_i     (upd_valid_i),
+      .upd_idx_i       (upd_idx_i),
+      .upd_done_i      (upd_done_i),
+      .upd_status_i    (upd_status_i),
+      .upd_value_i     (upd_value_i),
+      .upd_op_o        (upd_op_o),
+      .upd_value_o     (upd_value_o),
+      .snap_done_i     (snap_done && snap_owed_q),
+      .snap_idx_i      (snap_idx_q),
+      .block_push_i    (done_idx_push),
+      .block_done_i    (walk_done && running),
+      .block_cbf_i     (walk_done_cbf),
+      .block_sb_count_i(walk_done_sb_count),
+      .end_i           (job_finish),
+      .end_idx_i       (end_idx_q),
+      .syn_rsp_valid_o (syn_rsp_valid_o),
+      .syn_rsp_ready_i (syn_rsp_ready_i),
+      .syn_rsp_o       (syn_rsp_o)
   );
 
   // residual queue to the walks
@@ -718,7 +609,7 @@ module slp_port_front
           if (snap_start || save_start_i) begin
             snap_phase_q <= SnapOffer;
             snap_kind_q  <= save_start_i ? SnapDep : snap_start_kind;
-            snap_idx_q   <= save_start_i ? save_idx_i : rob_wr_q;
+            snap_idx_q   <= save_start_i ? save_idx_i : rob_wr;
             snap_owed_q  <= snap_start_owed;
             snap_end_q   <= save_start_i;
             snap_first_q <= snap_start_first;
@@ -792,29 +683,21 @@ module slp_port_front
   assign own_issue_o = own_issue;
   assign own_new_o = own_new;
   assign walk_accept_o = walk_grant && bin_req_ready_i && walk_valid;
-  assign rob_wr_o = rob_wr_q;
-  assign upd_op_o = rob_q[upd_idx_i].op;
-  assign upd_value_o = rob_q[upd_idx_i].value;
+  assign rob_wr_o = rob_wr;
 
-  assign idle_o = !in_valid && !rem_valid_q && (rob_count_q == '0) && !out_valid_q &&
+  assign idle_o = !in_valid && !rem_valid_q && rob_empty && !syn_rsp_valid_o &&
       (state_q != JobStarting) && snap_idle;
   assign wait_o = running &&
-      ((out_valid_q && !syn_rsp_ready_i) || (!in_valid && !rem_valid_q && rob_count_q == '0));
+      ((syn_rsp_valid_o && !syn_rsp_ready_i) || (!in_valid && !rem_valid_q && rob_empty));
 
   // checks
-  `SLP_ASSERT_HANDSHAKE(syn_rsp, syn_rsp_valid_o, syn_rsp_ready_i, syn_rsp_o)
   `SLP_ASSERT(
       bin_req_hold,
       bin_req_valid_o && !bin_req_ready_i && running |=> bin_req_valid_o || abort_i || drain_i || !running)
   `SLP_ASSERT(own_walk_exclusive, !(own_issue && (resid_open_q != '0)))
   `SLP_ASSERT(start_after_begin, job_start_i && !drain_i |-> state_q == JobStarting)
   `SLP_ASSERT(no_request_in_drain, drain_i |-> !syn_req_ready_o)
-  `SLP_ASSERT(drain_new_rsp_aborted, drain_i && syn_rsp_valid_o && !$past(rsp_held)
-                                     |-> syn_rsp_o.status == RspAborted)
-  `SLP_ASSERT(rob_in_range, rob_count_q <= RobCountW'(RobDepth))
-  `SLP_ASSERT(done_has_block, walk_done && running && !drain_i |-> done_idx_valid)
   `SLP_ASSERT(resid_count_bounded, resid_open_q >= (ResidDepth + 1)'(resid_count))
-  `SLP_ASSERT(update_owed, upd_valid_i |-> rob_count_q != '0)
   `SLP_ASSERT(snap_hold, snap_valid_o && !snap_ready_i |=> snap_valid_o || abort_i || drain_i)
   `SLP_ASSERT(snap_kind_stable, snap_valid_o && !snap_ready_i |=> $stable(snap_kind_o)
                                 || !snap_valid_o)
@@ -822,7 +705,6 @@ module slp_port_front
   `SLP_ASSERT(save_after_terminate, save_start_i |-> snap_idle && running)
   `SLP_ASSERT(no_issue_while_snap, !snap_idle |-> !own_issue && !walk_accept_o)
   `SLP_ASSERT(stall_one_cause, job_active_i ? $onehot(stall_cause_o) : (stall_cause_o == '0))
-  `SLP_ASSERT_KNOWN(rsp_valid_known, syn_rsp_valid_o)
   `SLP_ASSERT_KNOWN(bin_valid_known, bin_req_valid_o)
   `SLP_ASSERT_KNOWN(stall_cause_known, stall_cause_o)
 

@@ -1,0 +1,222 @@
+module slp_port_rob
+  import slp_pkg::*;
+#(
+    parameter int unsigned RobDepth = 8,
+    localparam int unsigned RobW = $clog2(RobDepth)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic drain_i,
+    input logic kill_i,
+    input logic job_start_i,
+    input logic push_i,
+    input slp_syn_op_e push_op_i,
+    input logic push_done_i,
+    input slp_rsp_status_e push_status_i,
+    input logic [15:0] push_value_i,
+    output logic free_o,
+    output logic empty_o,
+    output logic [RobW-1:0] wr_idx_o,
+    input logic upd_valid_i,
+    input logic [RobW-1:0] upd_idx_i,
+    input logic upd_done_i,
+    input slp_rsp_status_e upd_status_i,
+    input logic [15:0] upd_value_i,
+    output slp_syn_op_e upd_op_o,
+    output logic [15:0] upd_value_o,
+    input logic snap_done_i,
+    input logic [RobW-1:0] snap_idx_i,
+    input logic block_push_i,
+    input logic block_done_i,
+    input logic block_cbf_i,
+    input logic [SbCountW-1:0] block_sb_count_i,
+    input logic end_i,
+    input logic [RobW-1:0] end_idx_i,
+    output logic syn_rsp_valid_o,
+    input logic syn_rsp_ready_i,
+    output slp_syn_rsp_t syn_rsp_o
+);
+
+  `include "slp_assert.svh"
+
+  localparam int unsigned RobCountW = $clog2(RobDepth + 1);
+
+  // one owed response, completed in place and retired in request order
+  typedef struct packed {
+    slp_syn_op_e op;
+    logic done;
+    slp_rsp_status_e status;
+    logic [15:0] value;
+    logic cbf;
+    logic [SbCountW-1:0] sb_count;
+  } rob_entry_t;
+
+  logic unused_done_idx_ready;
+  logic [RobCountW-1:0] unused_done_idx_count;
+
+  rob_entry_t rob_q[RobDepth];
+  rob_entry_t rob_d[RobDepth];
+  logic [RobW-1:0] rob_wr_q;
+  logic [RobW-1:0] rob_rd_q;
+  logic [RobCountW-1:0] rob_count_q;
+  logic rob_pop;
+
+  logic out_valid_q;
+  logic out_fresh_q;
+  logic rsp_held;
+  slp_syn_rsp_t out_q;
+
+  logic done_idx_valid;
+  logic [RobW-1:0] done_idx;
+
+  // the oldest residual block still owed
+  slp_fifo #(
+      .Width(RobW),
+      .Depth(RobDepth)
+  ) u_done_idx (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (kill_i || job_start_i),
+      .push_valid_i(block_push_i),
+      .push_ready_o(unused_done_idx_ready),
+      .push_data_i (rob_wr_q),
+      .pop_valid_o (done_idx_valid),
+      .pop_ready_i (block_done_i),
+      .pop_data_o  (done_idx),
+      .count_o     (unused_done_idx_count)
+  );
+
+  // entry update
+  always_comb begin
+    for (int i = 0; i < RobDepth; i++) begin
+      rob_d[i] = rob_q[i];
+    end
+
+    // results completed by the variant
+    if (upd_valid_i) begin
+      rob_d[upd_idx_i].done   = upd_done_i;
+      rob_d[upd_idx_i].status = upd_status_i;
+      rob_d[upd_idx_i].value  = upd_value_i;
+    end
+
+    // snapshot copy complete
+    if (snap_done_i) begin
+      rob_d[snap_idx_i].done = 1'b1;
+    end
+
+    // residual blocks done
+    if (block_done_i && done_idx_valid && !drain_i) begin
+      rob_d[done_idx].done = 1'b1;
+      rob_d[done_idx].cbf = block_cbf_i;
+      rob_d[done_idx].sb_count = block_sb_count_i;
+    end
+
+    // regular end of the job
+    if (end_i) begin
+      rob_d[end_idx_i].done   = 1'b1;
+      rob_d[end_idx_i].status = RspEnded;
+    end
+
+    if (kill_i) begin
+      for (int i = 0; i < RobDepth; i++) begin
+        if (!rob_q[i].done) begin
+          rob_d[i].done   = 1'b1;
+          rob_d[i].status = RspAborted;
+        end
+      end
+    end
+
+    if (push_i) begin
+      rob_d[rob_wr_q] = '{
+          op: push_op_i,
+          done: push_done_i,
+          status: push_status_i,
+          value: push_value_i,
+          cbf: 1'b0,
+          sb_count: '0
+      };
+      if (kill_i) begin
+        rob_d[rob_wr_q].done   = 1'b1;
+        rob_d[rob_wr_q].status = RspAborted;
+      end
+    end
+  end
+
+  assign rob_pop = rob_q[rob_rd_q].done && (rob_count_q != '0) && (!out_valid_q || syn_rsp_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < RobDepth; i++) begin
+        rob_q[i] <= '0;
+      end
+      rob_wr_q <= '0;
+      rob_rd_q <= '0;
+      rob_count_q <= '0;
+    end else begin
+      for (int i = 0; i < RobDepth; i++) begin
+        rob_q[i] <= rob_d[i];
+      end
+      if (push_i) begin
+        rob_wr_q <= rob_wr_q + 1'b1;
+      end
+      if (rob_pop) begin
+        rob_rd_q <= rob_rd_q + 1'b1;
+      end
+      rob_count_q <= rob_count_q + RobCountW'(push_i) - RobCountW'(rob_pop);
+    end
+  end
+
+  // response output
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_fresh_q <= 1'b0;
+      out_q <= '0;
+    end else begin
+      out_fresh_q <= rob_pop;
+      if (rob_pop) begin
+        out_valid_q <= 1'b1;
+        out_q.op <= rob_q[rob_rd_q].op;
+        out_q.status <= drain_i ? RspAborted : rob_q[rob_rd_q].status;
+        out_q.value <= rob_q[rob_rd_q].value;
+        out_q.cbf <= rob_q[rob_rd_q].cbf;
+        out_q.sb_count <= rob_q[rob_rd_q].sb_count;
+      end else begin
+        if (syn_rsp_ready_i) begin
+          out_valid_q <= 1'b0;
+        end
+        if (drain_i && out_fresh_q) begin
+          out_q.status <= RspAborted;
+        end
+      end
+    end
+  end
+
+  // a response loaded in the cycle before the drain is first shown in it, so it leaves as
+  // RspAborted; only a response shown before the drain keeps its status
+  always_comb begin
+    syn_rsp_o = out_q;
+    if (drain_i && out_fresh_q) begin
+      syn_rsp_o.status = RspAborted;
+    end
+  end
+
+  assign syn_rsp_valid_o = out_valid_q;
+  assign rsp_held = out_valid_q && !syn_rsp_ready_i;
+
+  assign free_o = (rob_count_q != RobCountW'(RobDepth));
+  assign empty_o = (rob_count_q == '0);
+  assign wr_idx_o = rob_wr_q;
+  assign upd_op_o = rob_q[upd_idx_i].op;
+  assign upd_value_o = rob_q[upd_idx_i].value;
+
+  // checks
+  `SLP_ASSERT_HANDSHAKE(syn_rsp, syn_rsp_valid_o, syn_rsp_ready_i, syn_rsp_o)
+  `SLP_ASSERT(drain_new_rsp_aborted, drain_i && syn_rsp_valid_o && !$past(rsp_held)
+                                     |-> syn_rsp_o.status == RspAborted)
+  `SLP_ASSERT(rob_in_range, rob_count_q <= RobCountW'(RobDepth))
+  `SLP_ASSERT(done_has_block, block_done_i && !drain_i |-> done_idx_valid)
+  `SLP_ASSERT(update_owed, upd_valid_i |-> rob_count_q != '0)
+  `SLP_ASSERT_KNOWN(rsp_valid_known, syn_rsp_valid_o)
+
+endmodule

@@ -40,38 +40,6 @@ module slp_avc_dec
   localparam int unsigned PrefixGroups = 7;
   localparam int unsigned UnaryGroups = 4;
 
-  typedef enum logic [3:0] {
-    WalkIdle,
-    WalkCbf,
-    WalkSig0,
-    WalkSig,
-    WalkPrefix0,
-    WalkPrefix,
-    WalkUnary,
-    WalkSuffix,
-    WalkSign,
-    WalkDone,
-    WalkFail
-  } walk_state_e;
-
-  typedef enum logic [2:0] {
-    DescCbf,
-    DescSig,
-    DescPrefix,
-    DescUnary,
-    DescSuffix,
-    DescSign
-  } desc_kind_e;
-
-  // what an engine request in flight was for
-  typedef struct packed {
-    desc_kind_e kind;
-    logic [1:0] group;
-    logic [2:0] width;
-    logic sign;
-    idx_t slot;
-  } desc_t;
-
   typedef enum logic [1:0] {
     OutIdle,
     OutLow,
@@ -80,9 +48,9 @@ module slp_avc_dec
   } out_state_e;
 
   // block and issue state
-  walk_state_e st_q;
-  walk_state_e st_e;
-  walk_state_e st_d;
+  slp_avc_walk_e st_q;
+  slp_avc_walk_e st_e;
+  slp_avc_walk_e st_d;
   slp_resid_t blk_q;
   logic field_q;
   idx_t last_idx_q;
@@ -128,9 +96,9 @@ module slp_avc_dec
 
   // descriptors
   logic desc_push;
-  desc_t desc_in;
+  slp_avc_desc_t desc_in;
   logic desc_valid;
-  desc_t desc_head;
+  slp_avc_desc_t desc_head;
   logic [DescCountW-1:0] desc_count;
   logic desc_room;
 
@@ -157,12 +125,9 @@ module slp_avc_dec
   logic cbf_idle;
   logic store_cbf;
   logic [15:0] rest;
-  idx_t slot;
   logic [2:0] group_bins;
   logic [2:0] gt1_cap;
   logic [2:0] eq1_inc;
-  logic [CtxW-1:0] sig_ctx;
-  logic [CtxW-1:0] last_ctx;
   logic unused_inputs;
   logic fin_valid;
   logic [14:0] fin_suffix;
@@ -345,8 +310,6 @@ module slp_avc_dec
   // issue
 
   assign rest = map_q & ((16'd1 << lvl_q) - 16'd1);
-  assign slot = coef_slot(blk_q.cat, field_q, lvl_q);
-  assign group_bins = (left_e > 5'd4) ? 3'd4 : left_e[2:0];
 
   // numDecodAbsLevelEq1 and numDecodAbsLevelGt1 as the prefix contexts see them
   assign eq1_inc = (gt1_q != 3'd0) ? 3'd0 : (eq1_q >= 3'd3) ? 3'd4 : eq1_q + 3'd1;
@@ -356,9 +319,6 @@ module slp_avc_dec
     limit   = (blk_q.cat == 3'd3) ? 3'd3 : 3'd4;
     gt1_cap = (gt1_q > limit) ? limit : gt1_q;
   end
-
-  assign sig_ctx = sig_base_q + CtxW'(sig_inc(blk_q.cat, pos_q));
-  assign last_ctx = last_base_q + CtxW'(sig_inc(blk_q.cat, pos_q));
 
   // The request for list index pos_q is sent once the result two requests back is in
   // (the flag for pos_q 1). Only the previous request may then be in flight.
@@ -424,96 +384,37 @@ module slp_avc_dec
     end
   end
 
-  // request of the effective state
-  always_comb begin
-    bin_req_o = '0;
-    bin_req_o.kind = BinRegular;
-    bin_req_o.cond = CondAlways;
-    bin_req_o.sel = SelNone;
-    bin_req_o.next = {4{NextNone}};
-    bin_req_o.count = 3'd1;
-    bin_req_o.commit = full_commit(3'd1);
-    bin_req_o.term = TermEndOfSlice;
-    bin_req_valid_o = 1'b0;
-    desc_in = '0;
-    desc_in.slot = slot;
-
-    unique case (st_e)
-      WalkCbf: begin
-        bin_req_valid_o = 1'b1;
-        bin_req_o.ctx_a[0] = CtxW'(AvcCbfOffset) + cbf_offset(blk_q.cat) + CtxW'(cbf_inc);
-        desc_in.kind = DescCbf;
-      end
-      WalkSig0: begin
-        bin_req_valid_o = 1'b1;
-        bin_req_o.cond = CondOnes;
-        bin_req_o.ctx_a[0] = sig_ctx;
-        bin_req_o.ctx_b[1] = last_ctx;
-        bin_req_o.next[0][1] = NextIndex;
-        desc_in.kind = DescSig;
-        desc_in.slot = pos_q;
-      end
-      WalkSig: begin
-        // if the previous request ended the map, this one is bin 0 of the first level
-        bin_req_valid_o = anchor_known;
-        bin_req_o.sel = SelLast;
-        bin_req_o.ctx_a[0] = sig_ctx;
-        bin_req_o.ctx_b[0] = last_ctx;
-        bin_req_o.ctx_b[1] = last_ctx;
-        bin_req_o.next[0][1] = NextIndex;
-        desc_in.kind = DescSig;
-        desc_in.slot = pos_q;
-      end
-      WalkPrefix0: begin
-        bin_req_valid_o = 1'b1;
-        bin_req_o.ctx_a[0] = abs_base_q + CtxW'(eq1_inc);
-        bin_req_o.ctx_b[1] = abs_base_q + CtxW'(5) + CtxW'(gt1_cap);
-        bin_req_o.next[0][1] = NextIndex;
-        bin_req_o.next[1][1] = NextIndex;
-        desc_in.kind = DescPrefix;
-      end
-      WalkPrefix: begin
-        bin_req_valid_o = 1'b1;
-        bin_req_o.cond = CondOnes;
-        bin_req_o.ctx_a[0] = prefix_ctx_q;
-        if (!(odd_e && grp_e == 3'(PrefixGroups))) begin
-          bin_req_o.next[0][1] = NextSame;
-          bin_req_o.next[1][1] = NextSame;
-        end
-        desc_in.kind = DescPrefix;
-      end
-      WalkUnary: begin
-        bin_req_valid_o = (grp_e < 3'(UnaryGroups));
-        bin_req_o.kind = BinBypass;
-        bin_req_o.cond = CondOnes;
-        bin_req_o.count = (grp_e == 3'd3) ? 3'd3 : 3'd4;
-        bin_req_o.commit = unary_commit(bin_req_o.count);
-        desc_in.kind = DescUnary;
-        desc_in.group = grp_e[1:0];
-      end
-      WalkSuffix: begin
-        bin_req_valid_o = 1'b1;
-        bin_req_o.kind = BinBypass;
-        bin_req_o.count = group_bins;
-        bin_req_o.commit = full_commit(group_bins);
-        desc_in.kind = DescSuffix;
-        desc_in.width = group_bins;
-        desc_in.sign = (left_e <= 5'd4);
-      end
-      WalkSign: begin
-        bin_req_valid_o = 1'b1;
-        bin_req_o.kind = BinBypass;
-        desc_in.kind = DescSign;
-      end
-      default: begin
-      end
-    endcase
-    // only a SelLast request reads ctx_a[1], so it does not wait for the state decision
-    bin_req_o.ctx_a[1] = abs_base_q + CtxW'(1);
-    if (!desc_room || halt_q || abort_i) begin
-      bin_req_valid_o = 1'b0;
-    end
-  end
+  // engine request
+  slp_avc_dec_req #(
+      .PrefixGroups(PrefixGroups),
+      .UnaryGroups (UnaryGroups)
+  ) u_req (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .st_i           (st_e),
+      .grp_i          (grp_e),
+      .left_i         (left_e),
+      .odd_i          (odd_e),
+      .cat_i          (blk_q.cat),
+      .field_i        (field_q),
+      .pos_i          (pos_q),
+      .lvl_i          (lvl_q),
+      .sig_base_i     (sig_base_q),
+      .last_base_i    (last_base_q),
+      .abs_base_i     (abs_base_q),
+      .prefix_ctx_i   (prefix_ctx_q),
+      .eq1_inc_i      (eq1_inc),
+      .gt1_cap_i      (gt1_cap),
+      .cbf_inc_i      (cbf_inc),
+      .anchor_known_i (anchor_known),
+      .desc_room_i    (desc_room),
+      .halt_i         (halt_q),
+      .abort_i        (abort_i),
+      .bin_req_o      (bin_req_o),
+      .bin_req_valid_o(bin_req_valid_o),
+      .desc_o         (desc_in),
+      .group_bins_o   (group_bins)
+  );
 
   assign accept = bin_req_valid_o && bin_req_ready_i;
   assign desc_push = accept;
@@ -658,7 +559,7 @@ module slp_avc_dec
 
   // requests in flight
   slp_fifo #(
-      .Width($bits(desc_t)),
+      .Width($bits(slp_avc_desc_t)),
       .Depth(DescDepth)
   ) u_desc (
       .clk_i       (clk_i),
@@ -739,7 +640,6 @@ module slp_avc_dec
   `SLP_ASSERT(one_map_end, sig_ends |-> !ended_q)
   `SLP_ASSERT(map_in_list, sig_res |-> desc_head.slot < last_idx_q)
   `SLP_ASSERT(block_in_idle, take_block |-> st_q == WalkIdle || done)
-  `SLP_ASSERT_KNOWN(req_valid_known, bin_req_valid_o)
   `SLP_ASSERT_KNOWN(rec_valid_known, rec_valid_o)
 
 endmodule

@@ -14,6 +14,39 @@ package slp_avc_pkg;
 
   typedef logic [3:0] idx_t;
 
+  // states of the decoder's walk
+  typedef enum logic [3:0] {
+    WalkIdle,
+    WalkCbf,
+    WalkSig0,
+    WalkSig,
+    WalkPrefix0,
+    WalkPrefix,
+    WalkUnary,
+    WalkSuffix,
+    WalkSign,
+    WalkDone,
+    WalkFail
+  } slp_avc_walk_e;
+
+  typedef enum logic [2:0] {
+    DescCbf,
+    DescSig,
+    DescPrefix,
+    DescUnary,
+    DescSuffix,
+    DescSign
+  } slp_avc_desc_kind_e;
+
+  // what a decoder engine request in flight was for
+  typedef struct packed {
+    slp_avc_desc_kind_e kind;
+    logic [1:0] group;
+    logic [2:0] width;
+    logic sign;
+    idx_t slot;
+  } slp_avc_desc_t;
+
   // ctxBlockCatOffset of the standard, per category
   function automatic logic [CtxW-1:0] cbf_offset(input logic [2:0] cat);
     case (cat)

@@ -12,7 +12,7 @@ cover: depth 16
 smtbmc yices
 
 [script]
-read_slang -I . slp_pkg.sv slp_fifo.sv fakeregfile_32x46.sv fakeregfile_128x64.sv slp_ram_2p.sv slp_axi_fifo.sv slp_axi_track.sv slp_axi_queue.sv slp_axi_rd.sv slp_axi_wr_issue.sv slp_axi_wr_rec.sv slp_axi_wr_slice.sv slp_axi_wr_cmpl.sv slp_axi_wr_snap.sv slp_axi.sv axi_props.sv --top axi_props
+read_slang -I . slp_pkg.sv slp_fifo.sv fakeregfile_32x46.sv fakeregfile_128x64.sv slp_ram_2p.sv slp_axi_fifo.sv slp_axi_track.sv slp_axi_queue.sv slp_axi_rd.sv slp_axi_wr_issue.sv slp_axi_wr_rec.sv slp_axi_wr_slice.sv slp_axi_wr_cmpl.sv slp_axi_wr_snap.sv slp_axi_report.sv slp_axi.sv axi_props.sv --top axi_props
 prep -top axi_props
 async2sync
 
@@ -32,5 +32,6 @@ async2sync
 ../../rtl/job/slp_axi_wr_slice.sv
 ../../rtl/job/slp_axi_wr_cmpl.sv
 ../../rtl/job/slp_axi_wr_snap.sv
+../../rtl/job/slp_axi_report.sv
 ../../rtl/job/slp_axi.sv
 axi_props.sv

@@ -408,13 +408,15 @@ module axi_props
       assert (!u_axi.arvalid_q || u_axi.ar_id_q < 4'd4);
       assert (!u_axi.awvalid_q || u_axi.aw_id_q inside {4'd8, 4'd9, 4'd10, 4'd11});
       assert (!u_axi.r_valid_q || u_axi.r_id_q < 4'd4);
-      assert (!u_axi.b_valid_q || u_axi.b_id_q inside {4'd8, 4'd9, 4'd10, 4'd11});
+      assert (!u_axi.u_report.b_valid_q ||
+              u_axi.u_report.b_id_q inside {4'd8, 4'd9, 4'd10, 4'd11});
       assert (u_axi.rd_out_q == 4'(rd_total_q) + 4'(u_axi.arvalid_q) +
               4'(u_axi.r_valid_q && u_axi.r_last_q));
-      assert (u_axi.wr_out_q == 4'(wr_total_q) + 4'(u_axi.awvalid_q) + 4'(u_axi.b_valid_q));
+      assert (u_axi.wr_out_q == 4'(wr_total_q) + 4'(u_axi.awvalid_q) +
+              4'(u_axi.u_report.b_valid_q));
       assert (u_axi.rd_out_q <= 4'(BurstsMax));
       assert (u_axi.wr_out_q <= 4'(BurstsMax));
-      assert (!u_axi.b_valid_q || u_axi.bready_en_q);
+      assert (!u_axi.u_report.b_valid_q || u_axi.u_report.bready_en_q);
 
       // auxiliary invariants: write runs and queued bursts keep to their page
       for (int i = 0; i < 4; i++) begin

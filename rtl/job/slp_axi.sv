@@ -116,7 +116,7 @@ module slp_axi
 
   // only resp[1] matters: EXOKAY reads as OKAY, DECERR as SLVERR
   logic unused_resp;
-  assign unused_resp = axi_rresp_i[0] ^ axi_bresp_i[0];
+  assign unused_resp = axi_rresp_i[0];
 
   // R channel, registered and never stalled
   logic rready_q;
@@ -569,132 +569,33 @@ module slp_axi
   assign axi_wstrb_o  = wstrb_q;
   assign axi_wlast_o  = wlast_q;
 
-  // B channel; a B error waits while an R error is reported in the same cycle
-  logic bready_en_q;
-  logic b_valid_q;
-  logic [AxiIdW-1:0] b_id_q;
-  logic b_err_q;
-  logic b_stall;
-  logic [WrStreams-1:0] b_match;
-  logic b_known;
-  logic [WrSelW-1:0] b_stream;
+  // B channel, error reports and bus timeouts
+  logic b_valid;
 
-  logic [SlotW-1:0] b_slot_sel;
-
-  always_comb begin
-    b_known = 1'b0;
-    b_stream = '0;
-    b_slot_sel = '0;
-    for (int unsigned s = 0; s < WrStreams; s++) begin
-      b_match[s] = (b_id_q == WrId[s]);
-      if (b_match[s]) begin
-        b_known = 1'b1;
-        b_stream = s[WrSelW-1:0];
-        b_slot_sel = b_slot[s];
-      end
-    end
-  end
-
-  assign b_stall = b_valid_q && b_err_q && (|rd_err);
-  assign b_done = b_valid_q && !b_stall && b_known;
-  assign b_hit = b_done ? b_match : '0;
-  assign axi_bready_o = bready_en_q && !b_stall;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bready_en_q <= 1'b0;
-      b_valid_q <= 1'b0;
-      b_id_q <= '0;
-      b_err_q <= 1'b0;
-    end else begin
-      bready_en_q <= 1'b1;
-      if (axi_bready_o) begin
-        b_valid_q <= axi_bvalid_i;
-        b_id_q <= axi_bid_i;
-        b_err_q <= axi_bresp_i[1];
-      end
-    end
-  end
-
-  // error reports, one per cycle
-  slp_bus_err_t bus_err_q;
-  logic [$clog2(RdStreams)-1:0] rd_err_pick;
-  logic cmpl_done_q;
-  logic cmpl_err_q;
-
-  always_comb begin
-    rd_err_pick = '0;
-    for (int unsigned s = 0; s < RdStreams; s++) begin
-      if (rd_err[s]) begin
-        rd_err_pick = s[$clog2(RdStreams)-1:0];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bus_err_q   <= '0;
-      cmpl_done_q <= 1'b0;
-      cmpl_err_q  <= 1'b0;
-    end else begin
-      bus_err_q <= '0;
-      if (|rd_err) begin
-        bus_err_q.valid  <= 1'b1;
-        bus_err_q.write  <= 1'b0;
-        bus_err_q.stream <= 2'(rd_err_pick);
-        bus_err_q.slot   <= rd_err_slot[rd_err_pick];
-      end else if (b_done && b_err_q) begin
-        bus_err_q.valid  <= 1'b1;
-        bus_err_q.write  <= 1'b1;
-        bus_err_q.stream <= 2'(b_stream);
-        bus_err_q.slot   <= b_slot_sel;
-      end
-      cmpl_done_q <= b_hit[WrCmpl];
-      cmpl_err_q  <= b_hit[WrCmpl] && b_err_q;
-    end
-  end
-
-  assign bus_err_o   = bus_err_q;
-  assign cmpl_done_o = cmpl_done_q;
-  assign cmpl_err_o  = cmpl_err_q;
-
-  // bus timeout, one report per cycle in fixed order
-  logic timeout_q;
-  logic [SlotW-1:0] timeout_slot_q;
-  logic [$clog2(TmoSources)-1:0] tmo_pick;
-  logic [SlotW-1:0] tmo_slot_sel;
-
-  always_comb begin
-    tmo_pick = '0;
-    for (int s = TmoSources - 1; s >= 0; s--) begin
-      if (tmo_req[s]) begin
-        tmo_pick = s[$clog2(TmoSources)-1:0];
-      end
-    end
-    tmo_ack = '0;
-    tmo_slot_sel = '0;
-    for (int unsigned s = 0; s < TmoSources; s++) begin
-      if (tmo_pick == $clog2(TmoSources)'(s)) begin
-        tmo_ack[s]   = |tmo_req;
-        tmo_slot_sel = tmo_slot[s];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      timeout_q <= 1'b0;
-      timeout_slot_q <= '0;
-    end else begin
-      timeout_q <= |tmo_req;
-      if (|tmo_req) begin
-        timeout_slot_q <= tmo_slot_sel;
-      end
-    end
-  end
-
-  assign timeout_o = timeout_q;
-  assign timeout_slot_o = timeout_slot_q;
+  slp_axi_report #(
+      .WrId(WrId)
+  ) u_report (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .axi_bid_i     (axi_bid_i),
+      .axi_bresp_i   (axi_bresp_i),
+      .axi_bvalid_i  (axi_bvalid_i),
+      .axi_bready_o  (axi_bready_o),
+      .b_slot_i      (b_slot),
+      .b_hit_o       (b_hit),
+      .b_done_o      (b_done),
+      .b_valid_o     (b_valid),
+      .rd_err_i      (rd_err),
+      .rd_err_slot_i (rd_err_slot),
+      .tmo_req_i     (tmo_req),
+      .tmo_slot_i    (tmo_slot),
+      .tmo_ack_o     (tmo_ack),
+      .timeout_o     (timeout_o),
+      .timeout_slot_o(timeout_slot_o),
+      .bus_err_o     (bus_err_o),
+      .cmpl_done_o   (cmpl_done_o),
+      .cmpl_err_o    (cmpl_err_o)
+  );
 
   // pending writes per slot, and idle
   logic [JobRing-1:0] wr_pending_q;
@@ -709,7 +610,7 @@ module slp_axi
           wr_pending[WrSnap];
       // idle is withheld until a rising drain has reached the streams
       idle_q <= live_q && !(drain_i && !drain_q) && (&rd_idle) && (&wr_idle) && !arvalid_q && !awvalid_q && !wvalid_q &&
-          !order_valid && (rd_out_q == '0) && (wr_out_q == '0) && !r_valid_q && !b_valid_q;
+          !order_valid && (rd_out_q == '0) && (wr_out_q == '0) && !r_valid_q && !b_valid;
     end
   end
 
@@ -731,9 +632,7 @@ module slp_axi
   `SLP_ASSERT(order_within_out, 32'(order_count) <= 32'(wr_out_q))
   `SLP_ASSERT(r_id_known, r_valid_q |-> (|r_hit))
   `SLP_ASSERT(r_burst_outstanding, r_valid_q |-> rd_out_q != '0)
-  `SLP_ASSERT(b_id_known, b_valid_q |-> b_known)
   `SLP_ASSERT(b_burst_outstanding, b_done |-> wr_out_q != '0)
-  `SLP_ASSERT(rd_err_one_source, $onehot0(rd_err))
   `SLP_ASSERT(drain_held, drain_i && !idle_o |=> drain_i)
   `SLP_ASSERT(no_issue_in_drain, drain_q |-> !ar_load && !aw_load)
   `SLP_ASSERT_KNOWN(arvalid_known, axi_arvalid_o)

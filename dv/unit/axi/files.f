@@ -13,6 +13,7 @@ rtl/job/slp_axi_wr_rec.sv
 rtl/job/slp_axi_wr_slice.sv
 rtl/job/slp_axi_wr_cmpl.sv
 rtl/job/slp_axi_wr_snap.sv
+rtl/job/slp_axi_report.sv
 rtl/job/slp_axi.sv
 dv/unit/axi/axi_tb_pkg.sv
 dv/unit/axi/axi_mem.sv

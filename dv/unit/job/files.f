@@ -14,6 +14,7 @@ rtl/job/slp_axi_wr_rec.sv
 rtl/job/slp_axi_wr_slice.sv
 rtl/job/slp_axi_wr_cmpl.sv
 rtl/job/slp_axi_wr_snap.sv
+rtl/job/slp_axi_report.sv
 rtl/job/slp_axi.sv
 rtl/job/slp_job_regs.sv
 rtl/job/slp_job_fetch.sv

@@ -85,6 +85,12 @@ significance request covers both outcomes of the request before it, the map
 costs one cycle per list index at the engine's minimum latency, and a level
 costs its prefix groups, one dropped group and the sign.
 
+The walk state, the result decoding and the record output are in
+``slp_avc_dec``. The engine request of each state, with its significance,
+last and level contexts and its queue entry, is built by
+``slp_avc_dec_req``, which has no state of its own. The walk states and the
+queue entry type are in ``slp_avc_pkg``.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 72

@@ -81,8 +81,9 @@ with their slots and issue times). The record, slice and saved-set streams
 place or pack their beats and hand closed bursts to one
 ``slp_axi_wr_issue`` each, which holds the burst queue (``slp_axi_queue``),
 the data buffer, the count of beats owed to W and the tracker. ``slp_axi``
-holds the AR and AW arbiters, the W engine, the R and B input registers, the
-error and timeout reports and the idle and pending outputs.
+holds the AR and AW arbiters, the W engine, the R input register and the
+idle and pending outputs. ``slp_axi_report`` holds the B input register and
+the error, completion and timeout reports.
 
 Data buffers are ``slp_axi_fifo`` instances. A buffer of up to 4,096 bits
 is an ``slp_fifo`` in flops. A larger one keeps its entries in

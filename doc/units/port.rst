@@ -18,9 +18,11 @@ two have in common. The variant files keep only what differs.
    * - Module
      - Contents
    * - ``slp_port_front``
-     - input queue, request checks, job states, issue stage, reorder buffer,
-       response register, residual queue, bin request multiplexer, stall
-       cause
+     - input queue, request checks, job states, issue stage, residual
+       queue, bin request multiplexer, stall cause, snapshot copy
+   * - ``slp_port_rob``
+     - reorder buffer, queue of the entries of open residual blocks,
+       response register, abort of owed responses on a drain
    * - ``slp_port_dec``
      - own ``slp_bin_req_t`` requests, the queue of own requests awaiting
        results, the results written into the reorder buffer, the ownership

@@ -13,6 +13,7 @@ rtl/job/slp_axi_wr_rec.sv
 rtl/job/slp_axi_wr_slice.sv
 rtl/job/slp_axi_wr_cmpl.sv
 rtl/job/slp_axi_wr_snap.sv
+rtl/job/slp_axi_report.sv
 rtl/job/slp_axi.sv
 rtl/job/slp_job_regs.sv
 rtl/job/slp_job_fetch.sv
@@ -30,10 +31,12 @@ rtl/arith/slp_arith_ctx_dec.sv
 rtl/arith/slp_arith_pair_dec.sv
 rtl/arith/slp_arith_bypass_dec.sv
 rtl/arith/slp_arith_dec.sv
+rtl/arith/slp_port_rob.sv
 rtl/arith/slp_port_front.sv
 rtl/arith/slp_port_dec.sv
 rtl/avc/slp_avc_pkg.sv
 rtl/avc/slp_avc_cbf.sv
+rtl/avc/slp_avc_dec_req.sv
 rtl/avc/slp_avc_dec.sv
 rtl/nbr/slp_nbr.sv
 rtl/hevc/slp_hevc_pkg.sv

@@ -18,9 +18,11 @@ two have in common. The variant files keep only what differs.
    * - Module
      - Contents
    * - ``slp_port_front``
-     - input queue, request checks, job states, issue stage, reorder buffer,
-       response register, residual queue, bin request multiplexer, stall
-       cause
+     - input queue, request checks, job states, issue stage, residual
+       queue, bin request multiplexer, stall cause, snapshot copy
+   * - ``slp_port_rob``
+     - reorder buffer, queue of the entries of open residual blocks,
+       response register, abort of owed responses on a drain
    * - ``slp_port_dec``
      - own ``slp_bin_req_t`` requests, the queue of own requests awaiting
        results, the results written into the reorder buffer, the ownership
@@ -231,9 +233,11 @@ Soft reset
 While ``drain_i`` is high the port accepts no new request
 (``syn_req_ready_o`` is low) and issues nothing. Every owed response that is
 not yet complete becomes ``RspAborted``, and the requests left in the input
-queue are answered ``RspAborted`` in order. Responses completed before
-``drain_i`` keep their status, and the response register keeps its payload
-until it is taken.
+queue are answered ``RspAborted`` in order. A response that was complete
+but not yet shown also leaves as ``RspAborted``, including one loaded into
+the response register in the cycle before the drain reaches the port. Only a
+response already shown before ``drain_i`` rose keeps its payload until it is
+taken, and the assertion ``drain_new_rsp_aborted`` checks this.
 
 A begin that waits for ``job_start_i`` when ``drain_i`` rises is answered
 ``RspAborted`` at once, because ``slp_job`` stops offering the head and the

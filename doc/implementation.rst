@@ -236,8 +236,7 @@ The synthesis and layout figures below were measured on the RTL of commit
 1ce3d14 with the constraints and scripts described here, and the gate-level
 simulation on commit 6d19d63. The setup figures of the H.265 walks and the
 watchdog, in the ``context_stage`` row of the named paths and in the table
-after it, were measured on commit 180b060 for the decoder and 2b6e198 for the
-encoder, whose RTL is the same for that build.
+after it, were measured on commit efc2524.
 
 Synthesis of the builds (``make synth``):
 
@@ -299,24 +298,24 @@ Named paths of the decoder (``make synth``), by ideal clocks:
      - +1,734.0 ps
      - 24
    * - ``context_stage``
-     - ``u_arith.range_q[7]`` to ``u_arith.u_ctx/a_row_q[66]``
-     - -121.1 ps
-     - 47
+     - ``u_hevc.u_req.seq_q[93]`` to ``u_arith.u_ctx/a_row_q[30]``
+     - -89.7 ps
+     - 45
    * - ``bypass_commit``
      - ``u_arith.used_q[4]`` to ``u_arith.u_ctx/a_row_q[67]``
      - +84.4 ps
      - 54
 
-The two-bin decision loop and the bypass commit meet the clock. The worst path
-of the decoder ends in the context stage and starts at the engine's range
-register, inside ``slp_arith_dec``. It is the worst path of all 64 failing
-endpoints. The H.265 walk forms its requests from candidate states and
-context tables held in registers, and the engine's result only picks among
-them, so no path through the walk is the worst of a context stage register.
-The bank read alone leaves 1.5 ns.
+The two-bin decision loop meets the clock. The worst path of the decoder ends
+in the context stage and starts at the phase register of the H.265 request
+walk: the phase chooses the walk's candidate states, whose contexts go
+through the port into the bank read. Of the 90 failing endpoints, 51 context
+stage registers have their worst path from that phase register, and 39 from
+the engine's result register (at most -74.7 ps, into ``b_next_q`` and
+``b_lps_q``). The bank read alone leaves 1.5 ns.
 
 Setup paths of the H.265 walks and the watchdog (``make synth``), worst slack
-with ideal clocks, before (commit 1ce3d14) and after:
+with ideal clocks, before (commit 1ce3d14) and after (commit efc2524):
 
 .. list-table::
    :header-rows: 1
@@ -324,37 +323,40 @@ with ideal clocks, before (commit 1ce3d14) and after:
    * - Path
      - Before
      - After
-   * - decoder, result register through the walk into the context stage
+   * - decoder, result register into the context stage
      - -259.6 ps
-     - not the worst path of any context stage register
+     - -74.7 ps
+   * - decoder, walk phase register into the context stage
+     - not reported apart
+     - -89.7 ps
    * - decoder, walk sequence register to its descriptor register
      - -104.8 ps
-     - +197.4 ps or more (worst path into ``u_hevc``)
+     - +53.5 ps or more (worst path into ``u_hevc``)
    * - encoder, H.265 emit stage, mask register to buffer register
      - -252.2 ps
-     - +61.2 ps or more (worst path into ``u_hevc``)
+     - +152.2 ps or more (worst path into ``u_hevc``)
    * - encoder, watchdog budget sum to the budget register
      - -160.7 ps
-     - +68.8 ps or more (worst path into ``u_core``, in ``u_err``)
+     - +107.7 ps or more (worst path into ``u_core``, in ``u_err``)
    * - decoder build, worst slack / total negative slack
      - -259.6 ps / -24,654.8 ps
-     - -121.1 ps / -5,604.6 ps
+     - -89.7 ps / -2,782.6 ps
    * - decoder build, slack by the layout estimate
      - +9 ps
-     - +5 ps
+     - +8 ps
    * - encoder build, worst slack / total negative slack
      - -252.2 ps / -18,999.5 ps
-     - -100.8 ps / -148.2 ps
+     - -46.5 ps / -46.5 ps
    * - encoder build, slack by the layout estimate
      - +56 ps
-     - +11 ps
+     - +32 ps
 
 The targets are those of the synthesis table above. The worst path of the
-encoder runs inside its arithmetic coder, from ``u_arith.u_out.seq_len_q[4]``
-to ``u_arith.u_out.run_q[34]``. The encoder emit stage builds, binarizes and
+encoder runs inside its arithmetic coder, from ``u_arith.u_out.run_q[4]`` to
+``u_arith.u_out.run_q[34]``. The encoder emit stage builds, binarizes and
 inserts its bypass strings in three stages, and the watchdog sums its budget
 in three steps of adders no wider than 33 bits. The worst path into
-``u_core`` of the decoder is in ``u_err`` too, with +102.2 ps.
+``u_core`` of the decoder is in ``u_err`` too, with +92.7 ps.
 
 Layout of the units (``make pnr``). Every unit had every signal net routed
 and no violation in the router's DRC report. Cells are those of the routed
@@ -575,11 +577,12 @@ Not run or not passed
   ended without an answer after an hour (exit 2), because no relation between
   the registers was found.
 * The ideal-clock slack of synthesis (``make synth``) is negative in both
-  builds, in the arithmetic engines: -121.1 ps in the decoder
-  (``u_arith.range_q[7]`` to ``u_arith.u_ctx/a_row_q[66]``, 47 cells, commit
-  180b060) and -100.8 ps in the encoder (``u_arith.u_out.seq_len_q[4]`` to
-  ``u_arith.u_out.run_q[34]``, commit 2b6e198). The estimate of the layout
-  meets the clock in both builds.
+  builds: -89.7 ps in the decoder (``u_hevc.u_req.seq_q[93]`` to
+  ``u_arith.u_ctx/a_row_q[30]``, 45 cells, commit efc2524), where the H.265
+  walk's phase register chooses the candidate whose contexts are read in the
+  same cycle, and -46.5 ps in the encoder (``u_arith.u_out.run_q[4]`` to
+  ``u_arith.u_out.run_q[34]``). The estimate of the layout meets the clock in
+  both builds.
 * With a hold uncertainty of 60 ps, hold repair reached its buffer limit in
   ``slp_ctx``, ``slp_arith_dec``, ``slp_avc_dec`` and ``slp_port_dec`` and hold
   failed at BC by up to 17.2 ps. The hold uncertainty is 20 ps since, for the

@@ -99,13 +99,14 @@ each with the target that measured it.
 Each line is a missed target, a failing or missing check, or a weakness
 found by review, with its reason.
 
-- Timing: `make synth` leaves negative setup slack at the slow corner with
-  ideal clocks in the arithmetic engines of both builds: -121.1 ps in the
-  decoder (the range register into the context stage, -5,605 ps in total) and
-  -100.8 ps in the encoder (inside its output stage, -148 ps in total). The
-  layout estimate meets the clock in both (+5 ps and +11 ps). The worst path
-  of every failing endpoint starts in an arithmetic engine, none in the H.265
-  walks or the watchdog (`doc/implementation.rst`).
+- Timing: `make synth` leaves -89.7 ps of worst setup slack at the slow
+  corner with ideal clocks in the decoder (-2,783 ps in total) and -46.5 ps in
+  the encoder, inside its arithmetic coder. The layout estimate meets the
+  clock in both (+8 ps and +32 ps). The failing decoder paths end in the
+  context stage and start at the H.265 request walk's phase register
+  (-89.7 ps), through the walk's choice among its candidate contexts, or at
+  the engine's result register (-74.7 ps, into the stage's next-mode and LPS
+  registers) (`doc/implementation.rst`).
 - Layout: `make pnr` takes the builds (over 200,000 cells each) unit by
   unit. Every unit routes without router DRC violations, but `slp_hevc_dec`
   misses setup at the slow corner by 10.9 ps (bin result to next bin

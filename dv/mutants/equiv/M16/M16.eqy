@@ -1,7 +1,8 @@
 # M16 changes only the reset value of ky_term_q. The flag is read only in the y
 # prefix, and every block reaches that phase through a block start, which clears
 # the flag. That argument needs the walk's history, so the loop through seq_q, its
-# candidate changes, res, nx, hold_nx_q and the knowledge resets is left unmatched,
+# candidate changes, the pick among them, the request and descriptor formed from it,
+# res, nx, hold_nx_q and the knowledge resets is left unmatched,
 # together with the reset of the wrapper, and is proved as one sequential partition
 # from reset by PDR. Every other net is matched by name and proved as a cut point.
 
@@ -38,6 +39,32 @@ gold-nomatch u_req.cand_take
 gate-nomatch u_req.cand_take
 gold-nomatch u_req.pick
 gate-nomatch u_req.pick
+gold-nomatch u_req.ctx
+gate-nomatch u_req.ctx
+gold-nomatch u_req.ctx_ok
+gate-nomatch u_req.ctx_ok
+gold-nomatch u_req.want
+gate-nomatch u_req.want
+gold-nomatch u_req.want_ok
+gate-nomatch u_req.want_ok
+gold-nomatch u_req.req
+gate-nomatch u_req.req
+gold-nomatch u_req.desc
+gate-nomatch u_req.desc
+gold-nomatch u_req.iss_reset
+gate-nomatch u_req.iss_reset
+gold-nomatch u_req.push_desc
+gate-nomatch u_req.push_desc
+gold-nomatch u_req.push_entry
+gate-nomatch u_req.push_entry
+gold-nomatch u_req.fill_mid
+gate-nomatch u_req.fill_mid
+gold-nomatch u_req.live_ctx
+gate-nomatch u_req.live_ctx
+gold-nomatch u_req.present
+gate-nomatch u_req.present
+gold-nomatch u_req.accept
+gate-nomatch u_req.accept
 gold-nomatch u_req.nx
 gate-nomatch u_req.nx
 gold-nomatch u_req.hold_nx_q

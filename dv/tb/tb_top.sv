@@ -196,6 +196,8 @@ module tb_top;
   );
 
   slp_tb_bind u_bind ();
+  slp_tb_cov_bind u_cov_bind ();
+  slp_tb_cov u_cov ();
 
   slp_test_basic u_test_basic ();
   slp_test_func u_test_func ();
@@ -203,6 +205,7 @@ module tb_top;
   slp_test_reset u_test_reset ();
   slp_test_perf u_test_perf ();
   slp_test_enc u_test_enc ();
+  slp_test_bursts u_test_bursts ();
 
   // outputs that must stay low in reset and for two cycles after it
   int unsigned since_reset;
@@ -345,6 +348,7 @@ module tb_top;
     if (!found) u_test_reset.run(test_name, found);
     if (!found) u_test_perf.run(test_name, found);
     if (!found) u_test_enc.run(test_name, found);
+    if (!found) u_test_bursts.run(test_name, found);
     if (!found) fail($sformatf("no test named %s", test_name));
     finish_test();
   end

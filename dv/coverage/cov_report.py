@@ -75,8 +75,20 @@ def read_data(path, root, check):
     return points
 
 
+def build_of(result):
+    """The build a run belongs to: dec or enc for top-level runs, the unit for unit runs."""
+    folder = os.path.basename(os.path.dirname(result))
+    for prefix in ("top-", "unit-"):
+        if folder.startswith(prefix):
+            return folder[len(prefix):]
+    return folder
+
+
 def merge(runs, check):
-    """Sum counts over runs and instances; a point is its file, line, column, type and name."""
+    """Sum counts over runs and instances; a point is its file, line, column, type and name.
+
+    Covergroup bins of the testbench are kept apart per build, so that each variant must
+    reach its own bins."""
     merged = {}
     root = os.getcwd()
     for result, _ in runs:
@@ -89,8 +101,11 @@ def merge(runs, check):
             if kind not in POINT_TYPES:
                 check.fail(f"{data}: point of unknown type {kind} at {fields['f']}:{fields['l']}")
                 continue
+            build = build_of(result) if kind == "covergroup" else ""
+            if build:
+                fields = dict(fields, build=build)
             key = (fields["f"], int(fields["l"]), fields.get("n", ""), kind,
-                   fields.get("o", ""), fields.get("bin", ""))
+                   fields.get("o", ""), fields.get("bin", ""), build)
             if key in merged:
                 merged[key][1] += count
             else:
@@ -291,20 +306,63 @@ def cover_points(runs, codes, check):
                  not missing and bool(wanted)))
     if not variants:
         check.fail("no top-level run, so no cover point of the test plan was measured")
-    # a miss listed in known_misses.txt is reported but does not fail the target
-    known_path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "known_misses.txt")
-    known = set()
-    if os.path.exists(known_path):
-        for line in open(known_path):
-            if line.strip() and not line.startswith("#"):
-                known.add(line.split("\t")[0].strip())
+    return rows
+
+
+def read_known_misses(path, check):
+    """Misses that do not fail the target: a name, a tab and the reason, one a line."""
+    known = {}
+    if not os.path.exists(path):
+        return known
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle.read().splitlines(), start=1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            name, _, reason = line.partition("\t")
+            if not reason.strip():
+                check.fail(f"{path}:{number}: known miss without a reason")
+                continue
+            known[name.strip()] = reason.strip()
+    return known
+
+
+def point_name(fields):
+    """Covergroup bins by build and hierarchy, cover properties by module and label."""
+    if fields["t"] == "covergroup":
+        return f"{fields.get('build', '')} {fields.get('h', '')}".strip()
+    module = fields.get("page", "").split("/")[-1]
+    label = fields.get("o", "")
+    if label and label != "cover":
+        return f"{module}.{label}"
+    return f"{module} {fields['f']}:{fields['l']}"
+
+
+def judge_misses(rows, bins, properties, known, check):
+    """Every miss must be listed with its reason; a listed name must exist."""
+    names = set()
+    lines = []
     for name, value, hit in rows:
+        names.add(name)
         if not hit:
             if name in known:
-                print(f"KNOWN coverage miss: {name} ({value})")
+                lines.append(f"KNOWN cover point: {name} ({value}): {known[name]}")
             else:
                 check.fail(f"cover point not reached: {name} ({value})")
-    return rows
+    for kind, points in (("covergroup bin", bins), ("cover property", properties)):
+        for fields, count in points:
+            name = point_name(fields)
+            names.add(name)
+            if count > 0:
+                if name in known:
+                    lines.append(f"NOTE {kind} {name} is reached but listed as a known miss")
+                continue
+            if name in known:
+                lines.append(f"KNOWN {kind}: {name}: {known[name]}")
+            else:
+                check.fail(f"{kind} not reached: {name}")
+    for name in sorted(set(known) - names):
+        check.fail(f"known miss names no cover point of this run: {name}")
+    return lines
 
 
 def percent(hit, total):
@@ -334,6 +392,7 @@ def main():
     uncovered = []
     excluded = []
     cover_total = cover_hit = 0
+    properties = []
     for key in sorted(design):
         fields, count = design[key]
         matches = [entry for entry in entries if excluded_by(entry, fields)]
@@ -346,8 +405,7 @@ def main():
         if kind in ("user", "covergroup"):
             cover_total += 1
             cover_hit += count > 0
-            if count == 0:
-                uncovered.append(key)
+            properties.append((fields, count))
             continue
         if kind not in ("line", "branch"):
             continue
@@ -362,12 +420,10 @@ def main():
             check.fail(f"{entry['where']}: excludes no coverage point")
 
     # testbench covergroups
-    bins = [value for key, value in merged.items()
+    bins = [value for key, value in sorted(merged.items(), key=lambda item: point_name(item[1][0]))
             if key[0].startswith("dv" + os.sep) and key[3] == "covergroup"]
-    for fields, count in bins:
-        if count == 0:
-            check.fail(f"covergroup bin not reached: {fields['f']}:{fields['l']} "
-                       f"{fields.get('h', '')}")
+    if not bins:
+        check.fail("no covergroup bin of the testbench was recorded")
 
     # every module of the design must be built by some run
     built = built_sources(runs)
@@ -388,6 +444,8 @@ def main():
 
     codes = error_codes(args.package, check)
     rows = cover_points(runs, codes, check)
+    known = read_known_misses(os.path.join(args.exclude, "known_misses.txt"), check)
+    known_lines = judge_misses(rows, bins, properties, known, check)
 
     # figures
     out = []
@@ -423,6 +481,18 @@ def main():
     out.append("test plan cover points:")
     for name, value, hit in rows:
         out.append(f"  {'hit ' if hit else 'MISS'} {name}: {value}")
+    out.append("")
+    out.append("cover properties of the design:")
+    for fields, count in sorted(properties, key=lambda item: point_name(item[0])):
+        out.append(f"  {count:>10} {point_name(fields)}")
+    if not properties:
+        out.append("  none")
+    out.append("")
+    out.append("covergroup bins of the testbench:")
+    for fields, count in bins:
+        out.append(f"  {count:>10} {point_name(fields)}")
+    out.append("")
+    out.extend(known_lines)
 
     # detail for the annotated report
     detail = ["uncovered points of the design:"]

@@ -222,6 +222,17 @@ bytes.
        boundary, overflow by one byte and in mid-slice with the exact bytes
        needed and the error at the capacity plus one
      - use case 3, corner case
+   * - ``bursts_rd``
+     - 16 short H.265 jobs whose input starts one beat below a 4 KB
+       boundary, read 1,500 cycles late while other reads take 100 cycles;
+       a bus monitor of the test requires exactly eight read bursts in
+       flight at the most, and asserts that there are never more
+     - eight bursts in flight
+   * - ``bursts_wr``
+     - 16 jobs (short ones in the decoder, one-block ones in the encoder)
+       with B responses 3,000 cycles late; exactly eight write bursts in
+       flight at the most, and never more
+     - eight bursts in flight
 
 .. list-table:: Error and containment tests
    :header-rows: 1
@@ -350,7 +361,77 @@ differs from the model's, and the count per error class.
 Cover points
 ------------
 
-Each run prints these counts. The test that must reach each one is given.
+Functional coverage is kept in covergroups of the testbench and in cover
+properties of the RTL. Verilator records both under ``make coverage`` (see
+the coverage reference), and every bin of every covergroup must be reached in
+each variant. ``slp_tb_cov`` samples what the testbench sees at the ports,
+and ``slp_tb_cov_probe``, bound into the top level, samples the probe nets
+where the ports show nothing. A block is counted only when its job is checked
+exactly and its response is ``RspOk``.
+
+.. list-table:: Covergroups
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Covergroup
+     - Bins
+     - Sampled from
+   * - ``cg_hevc_block``
+     - H.265 block size, scan order, colour component and sign data hiding
+       (enabled for the block), crossed, and a block with a hidden sign
+     - residual requests and the job's script
+   * - ``cg_avc_block``
+     - H.264 category crossed with the left and the above neighbor (outside
+       the macroblock and unavailable, not coded, coded), and category with
+       component crossed with frame or field scan
+     - residual and unit requests, and a copy of the model's H.264 walk for
+       the neighbor flags
+   * - ``cg_hevc_level``
+     - Rice parameter 0 to 4, coeff_abs_level_remaining prefix length 0 to
+       ``HevcRemPrefixMax`` (17), and each Rice parameter with and without an
+       escape (prefix of four or more)
+     - the block's coefficients, walked with the standard's greater-1 and
+       Rice rules
+   * - ``cg_avc_level``, ``cg_avc_escape``
+     - coeff_abs_level_minus1 prefix 0 to 14, and the EG0 suffix prefix 0 to
+       ``AvcEg0PrefixMax`` (14)
+     - the block's coefficients
+   * - ``cg_terminate``
+     - each terminate kind with both values
+     - terminate requests and the model's bins
+   * - ``cg_bypass``, ``cg_bypass_group``
+     - bypass requests of 1 to 16 bins, and the groups of 1 to 4 bins that
+       the port issues for them
+     - bypass requests that were carried out
+   * - ``cg_response``
+     - every operation and every status
+     - syntax responses
+   * - ``cg_bin_group``
+     - regular groups of one bin, of two bins on one context and of two bins
+       on two contexts, in each standard
+     - ``ctx_wr``: two writes are a pair on two contexts, and one write whose
+       state lies two transitions (but not one) from the bank is a pair on
+       one context
+   * - ``cg_completion``
+     - every completion code of the variant except ``ErrLastPos``, and success
+       and failure in each of the 16 ring positions
+     - the completion record at the B response of its write (ID 10)
+   * - ``cg_axi_read``, ``cg_axi_write``
+     - OKAY, SLVERR and DECERR on every read and write ID of the variant
+     - R beats with ``RLAST``, and B responses
+   * - ``cg_reset``
+     - pin and soft reset, each in every phase of a job (idle, prepared,
+       running, completing)
+     - ``rst_ni`` and the ``CTRL.SOFT_RESET`` write, against ``job_active``,
+       the descriptor tail and the completion writes
+
+A job is prepared when it has been queued and none runs or completes, and
+completing from the end of ``job_active`` until its completion record has an
+OKAY response. Bypass groups inside the walks and the pairing choices of the
+engine are not visible to the testbench. The RTL covers them with its own
+cover properties, which the coverage report lists by module and label.
+
+Each run also prints these counts, which the coverage report checks.
 
 .. list-table::
    :header-rows: 1
@@ -359,7 +440,7 @@ Each run prints these counts. The test that must reach each one is given.
    * - Cover point
      - Reached by
    * - eight reads and eight writes outstanding
-     - ``perf_dec``, ``perf_enc``, ``all_coded``
+     - ``bursts_rd`` and ``bursts_wr``
    * - R beats of different IDs interleaved
      - ``random``, ``ring``
    * - read and write error responses

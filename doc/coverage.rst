@@ -75,7 +75,10 @@ The target fails on any of these:
 - a module file in ``rtl/`` that no coverage build reads
 - a unit or the total below 90 % in lines or in branches
 - a cover point of the test plan, a cover property of the RTL or a covergroup
-  bin of the testbench that is not reached
+  bin of the testbench that is not reached and not listed in
+  ``dv/coverage/known_misses.txt``
+- a line of that file without a reason, or one that names no cover point,
+  property or bin of the run
 - top-level runs started from zero (``COV_RAND_RESET=0``), a setting that only
   serves to measure a build that fails from a random start
 
@@ -98,6 +101,28 @@ Note that Verilator 5.052 never counts an arm whose only statement is a
 calls reads 0 on the wrap arm and 14 on the other. Such arms in functions are
 excluded below. Writing the result to a variable instead of returning from the
 arm would make them countable.
+
+Functional coverage
+-------------------
+
+The covergroups of the testbench are listed in the verification reference
+under Cover points. Verilator records them with ``--coverage-user`` although
+``scope.vlt`` switches the testbench's line coverage off. It keeps plain
+crosses only, so every cross is written without ``binsof`` and a value that
+must not meet another is folded into one coverpoint (the H.264 category and
+component). ``get_coverage()`` returns 0 under Verilator, so the figures are
+read from the coverage data, never from the testbench.
+
+The report names each covergroup bin by its build and hierarchy
+(``dec cg_reset.kind_phase.soft_reset_x_running``) and counts it over the
+runs of that build only, so each variant must reach its own bins. Each cover
+property of the RTL is named by its module and label
+(``slp_arith_enc.cover_same_pair``) and counted over both builds and the unit
+testbenches. ``report.txt`` lists every bin and property with its count.
+
+A miss that may stand is listed in ``dv/coverage/known_misses.txt`` as its
+name, a tab and the reason. The report shows it as ``KNOWN``, and it shows a
+listed name that is now reached as ``NOTE`` so that the line can be removed.
 
 Exclusions
 ----------

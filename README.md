@@ -117,11 +117,17 @@ found by review, with its reason.
   project has no two-port RAM wrapper yet (the ASAP7 register-file macros
   would hold them).
 - Coverage: `make coverage` measures 99.8 % of lines and 98.7 % of branches
-  after the listed exclusions (target 90 %), but three cover points of the
-  test plan are not reached: eight reads and eight writes outstanding (the
-  decoder reaches 7 and 8, the encoder 6 and 2), and two context writes on
-  one context in a cycle. They are listed in `dv/coverage/known_misses.txt`,
-  so the target reports them without failing.
+  after the listed exclusions (target 90 %), but two cover points of the
+  test plan are not reached: eight writes outstanding in the encoder
+  (`bursts_wr` reaches 4), and two context writes on one context in a cycle.
+  They are listed in `dv/coverage/known_misses.txt` with the covergroup bins
+  not yet reached, so the target reports them without failing.
+- `bursts_wr` fails on the decoder: with B responses 3,000 cycles late, 7 of
+  16 completion records report 32 to 224 record bytes fewer than the job
+  wrote (job 25 reports 3696 where the model gives 3728). The record data
+  itself is exact.
+- `bursts_wr` fails on the encoder: it holds at most 4 write bursts in
+  flight, all on the slice write stream, where eight are required.
 - Streams that combine wavefronts with dependent slice segments ending inside
   a row need two context snapshots and are not served (one snapshot bank).
 - The job sequencer treats a not-run job between a snapshot job and its

@@ -334,9 +334,12 @@ module slp_tb_cov;
         end
       end
       SynTerminate: begin
+        // a must-end bin of 0 is answered aborted, and counts where the job expects it
         value = Encoder ? item.req.value[0] : item.rsp.value[0];
-        if (rsp.status != RspAborted || (item.req.term == TermMustEnd && !value &&
-                                         item.mode == RspExact))
+        owner = find_job(item.job_tag);
+        if (rsp.status != RspAborted ||
+            (item.req.term == TermMustEnd && !value && owner != null &&
+             owner.expect_code == ErrTermValue))
           terminate_cov.sample(item.req.term, value);
       end
       SynResidual: begin

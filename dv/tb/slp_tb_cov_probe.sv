@@ -109,20 +109,24 @@ module slp_tb_cov_probe
   end
 
   // Job phase at each reset. A job is completing from its end until its completion
-  // record has an OKAY response; prepared means queued with nothing running.
+  // record has an OKAY response, and prepared while queued with nothing running. The
+  // pin reset clears the engine at once, so it is judged on the phase of the cycle
+  // before it.
   logic [4:0] desc_tail;
   logic [4:0] cmpl_count;
   logic completing;
   logic active_q;
   logic pin_rst_q;
   phase_e phase;
+  phase_e phase_q;
 
   assign phase = job_active_i ? PhaseRunning : completing ? PhaseCompleting :
       (desc_tail != cmpl_count) ? PhasePrepared : PhaseIdle;
 
   always @(posedge clk_i) begin
     pin_rst_q <= pin_rst_ni;
-    if (pin_rst_q && !pin_rst_ni) reset_cov.sample(ResetPin, phase);
+    phase_q   <= phase;
+    if (pin_rst_q && !pin_rst_ni) reset_cov.sample(ResetPin, phase_q);
     if (pin_rst_ni && psel_i && penable_i && pready_i && pwrite_i && paddr_i == RegCtrl &&
         pwdata_i[CtrlSoftReset])
       reset_cov.sample(ResetSoft, phase);

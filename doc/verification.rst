@@ -338,6 +338,11 @@ bytes.
      - soft reset while requests wait for their responses behind a stalled
        parser
      - resets
+   * - ``reset_phases``
+     - pin and soft reset with a job prepared (its begin held back), running,
+       and ended with its B responses 600 cycles late, each followed by an
+       exact job
+     - resets
 
 A last position outside the block (``ErrLastPos``) cannot be reached from a
 bitstream: the last position prefix is truncated unary with cMax

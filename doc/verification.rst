@@ -222,6 +222,19 @@ bytes.
        boundary, overflow by one byte and in mid-slice with the exact bytes
        needed and the error at the capacity plus one
      - use case 3, corner case
+   * - ``escape_lengths``
+     - lone H.265 levels whose remainders code every prefix length from 0
+       to 17 at Rice parameter 0, and lone H.264 levels of 14 + 2^k whose
+       EG0 suffix prefixes run from 0 to 14
+     - cover points, corner case
+   * - ``avc_dc_neighbors``
+     - four Intra16x16 macroblocks of a picture two wide, each with a coded
+       luma DC block
+     - cover points
+   * - ``hevc_shapes``
+     - every H.265 size, component and scan with sign data hiding and no
+       transquant bypass
+     - cover points
    * - ``bursts_rd``
      - 16 short H.265 jobs whose input starts one beat below a 4 KB
        boundary, read 1,500 cycles late while other reads take 100 cycles;

@@ -206,7 +206,7 @@ module tb_top;
   slp_test_perf u_test_perf ();
   slp_test_enc u_test_enc ();
   slp_test_bursts u_test_bursts ();
-  slp_test_phases u_test_phases ();
+  slp_test_cover u_test_cover ();
 
   // outputs that must stay low in reset and for two cycles after it
   int unsigned since_reset;
@@ -350,7 +350,7 @@ module tb_top;
     if (!found) u_test_perf.run(test_name, found);
     if (!found) u_test_enc.run(test_name, found);
     if (!found) u_test_bursts.run(test_name, found);
-    if (!found) u_test_phases.run(test_name, found);
+    if (!found) u_test_cover.run(test_name, found);
     if (!found) fail($sformatf("no test named %s", test_name));
     finish_test();
   end

@@ -1,4 +1,4 @@
-module slp_test_phases;
+module slp_test_cover;
 
   import slp_pkg::*;
   import slp_model_pkg::*;
@@ -14,6 +14,9 @@ module slp_test_phases;
     found = 1;
     case (name)
       "reset_phases": reset_phases();
+      "escape_lengths": escape_lengths();
+      "avc_dc_neighbors": avc_dc_neighbors();
+      "hevc_shapes": hevc_shapes();
       default: found = 0;
     endcase
   endtask
@@ -123,6 +126,93 @@ module slp_test_phases;
         tb_top.u_env.finish_all();
       end
     end
+  endtask
+
+  // Every coeff_abs_level_remaining prefix length of H.265 at Rice parameter 0, and
+  // every EG0 suffix prefix length of H.264, each from a block with a single
+  // coefficient. A lone H.265 level codes its remainder above 3, and a lone H.264
+  // level has its suffix prefix k at a magnitude of 14 + 2^k.
+  task automatic escape_lengths();
+    slp_job hevc;
+    slp_job avc;
+    slp_block blk;
+    slp_unit_t unit;
+    int level;
+
+    tb_top.u_env.start();
+    hevc = new(StdHevc, 0, 22);
+    hevc.add_begin();
+    for (int unsigned prefix = 0; prefix <= HevcRemPrefixMax; prefix++) begin
+      blk = slp_block::hevc(2, 0, 0, 0, prefix);
+      level = (prefix < 4) ? prefix + 3 : (1 << (prefix - 3)) + 5;
+      blk.coef[0] = (prefix % 2 == 0) ? level : -level;
+      hevc.add_residual(blk);
+    end
+    hevc.add_terminate(TermMustEnd, 1);
+
+    avc = new(StdAvc, 0, 26);
+    avc.add_begin();
+    unit = '0;
+    unit.intra = 1;
+    unit.cbp = 6'b00_1111;
+    avc.add_unit(unit);
+    for (int unsigned index = 0; index < 16; index++) begin
+      blk = slp_block::avc(2, index, 0, index);
+      level = 14 + (1 << ((index < AvcEg0PrefixMax) ? index : AvcEg0PrefixMax));
+      blk.coef[avc_slot(2, 0, 0)] = (index % 2 == 0) ? level : -level;
+      avc.add_residual(blk);
+    end
+    avc.add_terminate(TermMustEnd, 1);
+
+    tb_top.u_env.submit(tb_top.u_env.make_job(hevc));
+    tb_top.u_env.submit(tb_top.u_env.make_job(avc));
+    tb_top.u_env.finish_all();
+  endtask
+
+  // Intra16x16 macroblocks of a picture two macroblocks wide, every one with a coded
+  // luma DC block, so that the last one sees both neighbors coded
+  task automatic avc_dc_neighbors();
+    slp_job job;
+    slp_block blk;
+    slp_unit_t unit;
+
+    tb_top.u_env.start();
+    job = new(StdAvc, 0, 26);
+    job.add_begin();
+    for (int unsigned mb = 0; mb < 4; mb++) begin
+      if (mb != 0) job.add_terminate(TermEndOfSlice, 0);
+      unit = '0;
+      unit.mb_x = 9'(mb % 2);
+      unit.left_avail = (mb % 2 == 1);
+      unit.above_avail = (mb >= 2);
+      unit.intra = 1;
+      unit.intra16x16 = 1;
+      job.add_unit(unit);
+      blk = slp_block::avc(0, 0, 0, mb);
+      blk.coef[avc_slot(0, 0, gen().below(16))] = gen().chance(50) ? 1 : -2;
+      job.add_residual(blk);
+    end
+    job.add_terminate(TermMustEnd, 1);
+    tb_top.u_env.submit(tb_top.u_env.make_job(job));
+    tb_top.u_env.finish_all();
+  endtask
+
+  // every H.265 size, component and scan in a job with sign data hiding, none of them
+  // in transquant bypass
+  task automatic hevc_shapes();
+    slp_job job;
+
+    tb_top.u_env.start();
+    job = new(StdHevc, gen().range(0, 2), 22);
+    job.sign_hiding = 1;
+    job.add_begin();
+    for (int unsigned log2_size = 2; log2_size <= 5; log2_size++)
+      for (int unsigned c_idx = 0; c_idx <= 2; c_idx++)
+        for (int unsigned scan = 0; scan <= 2; scan++)
+          job.add_residual(gen().hevc_block(log2_size, c_idx, scan, 0, 1, 22, job.items.size()));
+    job.add_terminate(TermMustEnd, 1);
+    tb_top.u_env.submit(tb_top.u_env.make_job(job));
+    tb_top.u_env.finish_all();
   endtask
 
 endmodule

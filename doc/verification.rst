@@ -235,6 +235,11 @@ bytes.
      - every H.265 size, component and scan with sign data hiding and no
        transquant bypass
      - cover points
+   * - ``axi_error_kinds``
+     - SLVERR and then DECERR on a running job's input and output, on a
+       descriptor, on the table header and on a completion record, each
+       followed by an exact job
+     - cover points, ``ErrAxiRead``, ``ErrAxiWrite``, R8
    * - ``bursts_rd``
      - 16 short H.265 jobs whose input starts one beat below a 4 KB
        boundary, read 1,500 cycles late while other reads take 100 cycles;

@@ -48,7 +48,7 @@ TB_TESTS_BOTH := smoke regs regs_header random thesis avc_ctx hevc_sizes sign_hi
 	long_outstanding err_axi_read err_axi_write err_watchdog err_bus_timeout err_desc \
 	err_tables err_snapshot err_request err_parser_abort err_host_abort err_prefetch_slice \
 	err_prefetch_init err_late_write err_cmpl_write reset_pin reset_soft reset_soft_parser
-TB_TESTS_BOTH += bursts_rd bursts_wr reset_phases escape_lengths avc_dc_neighbors hevc_shapes
+TB_TESTS_BOTH += bursts_rd bursts_wr reset_phases escape_lengths avc_dc_neighbors hevc_shapes axi_error_kinds
 TB_TESTS_dec := $(TB_TESTS_BOTH) err_arith_range err_egk_prefix err_level_range err_underrun \
 	err_trailing err_term_value err_record_overflow corrupt perf_dec
 TB_TESTS_enc := $(TB_TESTS_BOTH) enc_random enc_roundtrip enc_capacity enc_record_errors perf_enc

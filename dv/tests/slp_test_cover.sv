@@ -4,6 +4,12 @@ module slp_test_cover;
   import slp_model_pkg::*;
   import slp_tb_pkg::*;
 
+`ifdef SLP_ENC
+  localparam bit Encoder = 1'b1;
+`else
+  localparam bit Encoder = 1'b0;
+`endif
+
   typedef enum int {
     PhasePrepared,
     PhaseRunning,
@@ -17,6 +23,7 @@ module slp_test_cover;
       "escape_lengths": escape_lengths();
       "avc_dc_neighbors": avc_dc_neighbors();
       "hevc_shapes": hevc_shapes();
+      "axi_error_kinds": axi_error_kinds();
       default: found = 0;
     endcase
   endtask
@@ -213,6 +220,96 @@ module slp_test_cover;
     job.add_terminate(TermMustEnd, 1);
     tb_top.u_env.submit(tb_top.u_env.make_job(job));
     tb_top.u_env.finish_all();
+  endtask
+
+  function automatic slp_tb_job failing(slp_err_e code, int unsigned blocks);
+    slp_tb_job job;
+    job = tb_top.u_env.make_job(gen().hevc_throughput_job(blocks));
+    job.check_mode = JobCode;
+    job.expect_code = code;
+    return job;
+  endfunction
+
+  task automatic clean();
+    tb_top.u_env.submit(tb_top.u_env.make_job(gen().random_job()));
+    tb_top.u_env.finish_all();
+  endtask
+
+  // SLVERR and DECERR on every stream: a running job's input and output, a
+  // descriptor, the table header and a completion record
+  task automatic axi_error_kinds();
+    logic [1:0] kinds[2] = '{AxiRespSlvErr, AxiRespDecErr};
+    slp_tb_job job;
+    logic [ApbDataW-1:0] status;
+    longint unsigned addr;
+    int unsigned slot;
+    bit ok;
+
+    tb_top.u_env.start();
+    foreach (kinds[k]) begin
+      note($sformatf("error response %0d on every stream", kinds[k]));
+
+      job = failing(ErrAxiRead, 12);
+      job.any_not_run = 1;
+      tb_top.u_env.place(job);
+      if (Encoder)
+        tb_top.u_mem.add_fault(job.record_addr + job.record_len * 3 / 4,
+                               job.record_addr + job.record_len - 1, 0, kinds[k], 1);
+      else
+        tb_top.u_mem.add_fault(job.slice_addr + job.slice_len * 3 / 4,
+                               job.slice_addr + job.slice_len - 1, 0, kinds[k], 1);
+      tb_top.u_env.submit(job);
+      tb_top.u_env.finish_all();
+      tb_top.u_mem.clear_faults();
+      clean();
+
+      job = failing(ErrAxiWrite, 8);
+      tb_top.u_mem.add_fault(tb_top.u_env.next_addr, BufferLimit, 1, kinds[k], 1);
+      tb_top.u_env.submit(job);
+      tb_top.u_env.finish_all();
+      tb_top.u_mem.clear_faults();
+      clean();
+
+      job = tb_top.u_env.make_job(gen().random_job());
+      job.check_mode = JobCode;
+      job.expect_code = ErrAxiRead;
+      job.expect_not_run = 1;
+      job.any_tag = 1;
+      job.play = 0;
+      addr = DescRingAddr + DescBytes * (tb_top.u_env.desc_tail % JobRing);
+      tb_top.u_mem.add_fault(addr, addr + DescBytes - 1, 0, kinds[k], 1);
+      tb_top.u_env.submit(job);
+      tb_top.u_env.finish_all();
+      tb_top.u_mem.clear_faults();
+      clean();
+
+      tb_top.u_env.enable(0);
+      tb_top.u_mem.add_fault(TableAddr, TableAddr + TableHeaderBytes - 1, 0, kinds[k], 1);
+      tb_top.u_env.load_tables(ok);
+      check(!ok, "table load with a read error reported success");
+      tb_top.u_mem.clear_faults();
+      tb_top.u_env.load_tables(ok);
+      check(ok, "table load after a failed one did not complete");
+      tb_top.u_env.enable(1);
+      clean();
+
+      // the failed completion holds the ring until CMPL_ERR_CLEAR, then is written again
+      slot = tb_top.u_env.cmpl_tail % JobRing;
+      addr = CmplRingAddr + CmplBytes * slot;
+      tb_top.u_mem.add_fault(addr, addr + CmplBytes - 1, 1, kinds[k], 1);
+      tb_top.u_env.submit(tb_top.u_env.make_job(gen().random_job()));
+      status = '0;
+      for (int i = 0; i < 100 && !status[StatusCmplErr]; i++) begin
+        tb_top.u_env.cycles(200);
+        tb_top.u_env.reg_read(RegStatus, status);
+      end
+      check(status[StatusCmplErr], "no CMPL_ERR after an error response to a completion write");
+      tb_top.u_env.set_ctrl(32'(1) << CtrlCmplErrClear);
+      tb_top.u_env.reg_write(RegIrqStatus, 32'(1) << IrqCmplErr);
+      tb_top.u_env.finish_all();
+      tb_top.u_mem.clear_faults();
+      clean();
+    end
   endtask
 
 endmodule

@@ -450,7 +450,9 @@ exactly and its response is ``RspOk``.
 
 A job is prepared when it has been queued and none runs or completes, and
 completing from the end of ``job_active`` until its completion record has an
-OKAY response. Bypass groups inside the walks and the pairing choices of the
+OKAY response. Note that a state forwarded over two single-bin groups on one
+context and written once looks like a pair on one context in
+``cg_bin_group``. Bypass groups inside the walks and the pairing choices of the
 engine are not visible to the testbench. The RTL covers them with its own
 cover properties, which the coverage report lists by module and label.
 

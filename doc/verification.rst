@@ -240,6 +240,10 @@ bytes.
        descriptor, on the table header and on a completion record, each
        followed by an exact job
      - cover points, ``ErrAxiRead``, ``ErrAxiWrite``, R8
+   * - ``enc_term_value``
+     - encoder only: 16 jobs ending in a must-end terminate request of 0,
+       one in each ring position, then an exact job
+     - ``ErrTermValue``, cover points
    * - ``bursts_rd``
      - 16 short H.265 jobs whose input starts one beat below a 4 KB
        boundary, read 1,500 cycles late while other reads take 100 cycles;

@@ -24,6 +24,7 @@ module slp_test_cover;
       "avc_dc_neighbors": avc_dc_neighbors();
       "hevc_shapes": hevc_shapes();
       "axi_error_kinds": axi_error_kinds();
+      "enc_term_value": enc_term_value();
       default: found = 0;
     endcase
   endtask
@@ -310,6 +311,34 @@ module slp_test_cover;
       tb_top.u_mem.clear_faults();
       clean();
     end
+  endtask
+
+  // encoder: a must-end terminate request of 0 in each of the 16 ring positions
+  task automatic enc_term_value();
+    slp_job script;
+    slp_tb_job job;
+
+    if (!Encoder) begin
+      fail("enc_term_value runs on the encoder build only");
+      return;
+    end
+    tb_top.u_env.start();
+    for (int unsigned i = 0; i < JobRing; i++) begin
+      script = gen().hevc_throughput_job(gen().range(1, 3));
+      void'(script.items.pop_back());
+      script.add_terminate(TermMustEnd, 0);
+      job = tb_top.u_env.make_job(script);
+      check(job.expect_code == ErrTermValue, $sformatf(
+            "test construction: the model codes job %0d to %s",
+            job.tag(),
+            err_name(
+                job.model_result.err
+            )
+            ));
+      tb_top.u_env.submit(job);
+    end
+    tb_top.u_env.finish_all();
+    clean();
   endtask
 
 endmodule

@@ -27,6 +27,7 @@ TB_FILES := \
 	dv/tests/slp_test_reset.sv \
 	dv/tests/slp_test_perf.sv \
 	dv/tests/slp_test_enc.sv \
+	dv/tests/slp_test_perf_avc.sv \
 	dv/tests/slp_test_bursts.sv \
 	dv/tests/slp_test_cover.sv \
 	dv/tb/tb_top.sv
@@ -52,6 +53,8 @@ TB_TESTS_BOTH += bursts_rd bursts_wr reset_phases escape_lengths avc_dc_neighbor
 TB_TESTS_dec := $(TB_TESTS_BOTH) err_arith_range err_egk_prefix err_level_range err_underrun \
 	err_trailing err_term_value err_record_overflow corrupt perf_dec
 TB_TESTS_enc := $(TB_TESTS_BOTH) enc_random enc_roundtrip enc_capacity enc_record_errors perf_enc
+TB_TESTS_dec += perf_avc_dec
+TB_TESTS_enc += perf_avc_enc
 TB_TESTS_enc += enc_term_value
 
 # the regular list runs a tenth of the corruption campaign; make corrupt runs all of it

@@ -205,6 +205,7 @@ module tb_top;
   slp_test_reset u_test_reset ();
   slp_test_perf u_test_perf ();
   slp_test_enc u_test_enc ();
+  slp_test_perf_avc u_test_perf_avc ();
   slp_test_bursts u_test_bursts ();
   slp_test_cover u_test_cover ();
 
@@ -349,6 +350,7 @@ module tb_top;
     if (!found) u_test_reset.run(test_name, found);
     if (!found) u_test_perf.run(test_name, found);
     if (!found) u_test_enc.run(test_name, found);
+    if (!found) u_test_perf_avc.run(test_name, found);
     if (!found) u_test_bursts.run(test_name, found);
     if (!found) u_test_cover.run(test_name, found);
     if (!found) fail($sformatf("no test named %s", test_name));

@@ -22,6 +22,13 @@ module slp_tb_cov_bind;
       .bid_i       (axi_bid_i),
       .bresp_i     (axi_bresp_i)
   );
+
+  bind `SLP_TB_DUT slp_tb_stall_probe u_stall_probe (
+      .clk_i        (clk_i),
+      .rst_ni       (eng_rst_n),
+      .job_active_i (job_active),
+      .stall_cause_i(stall_cause)
+  );
 `endif
 
 endmodule

@@ -74,9 +74,41 @@ module slp_test_perf;
          span
          ));
     note($sformatf("throughput: %0.3f bins per cycle, target %0.1f", rate, Target));
-    foreach (stall_cycles[cause])
-      note($sformatf("throughput: %s %0d cycles", cause, stall_cycles[cause]));
     check(rate >= Target, $sformatf("%0.3f bins per cycle, below the target %0.1f", rate, Target));
+    stall_breakdown(jobs);
+  endtask
+
+  // Each running cycle has exactly one cause, so the causes must add up to the cycles
+  // that the completion records report for the jobs.
+  task automatic stall_breakdown(slp_tb_job jobs[$]);
+    string causes[7] = '{"issue", "window", "forward", "memory", "init", "walk", "syntax"};
+    longint unsigned record_cycles;
+    longint unsigned cause_cycles;
+    longint unsigned count;
+
+    record_cycles = 0;
+    foreach (jobs[i]) record_cycles += jobs[i].got.cycles;
+    cause_cycles = 0;
+    foreach (causes[i]) begin
+      count = stall_cycles.exists(causes[i]) ? stall_cycles[causes[i]] : 0;
+      cause_cycles += count;
+      note($sformatf(
+           "stall breakdown: %-8s %8d cycles %5.1f%%",
+           causes[i],
+           count,
+           (record_cycles == 0) ? 0.0 : 100.0 * real'(count) / real'(record_cycles)
+           ));
+    end
+    note($sformatf(
+         "stall breakdown: %0d cycles by cause, %0d in the completion records",
+         cause_cycles,
+         record_cycles
+         ));
+    check(cause_cycles == record_cycles, $sformatf(
+          "stall causes add up to %0d cycles, the completion records to %0d",
+          cause_cycles,
+          record_cycles
+          ));
   endtask
 
 endmodule

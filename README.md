@@ -138,9 +138,6 @@ found by review, with its reason.
 - `ErrLastPos` cannot be reached from a bitstream, because the last-position
   binarization bounds the position; the check stays as a guard and has no
   test.
-- Both top levels drive `stall_cause` with one cause per cycle of a job, but
-  the throughput tests' stall probe still reads the older per-unit stall
-  nets, whose engine stalls are zero in those tests.
 - No H.264 throughput is specified, so `make build/tb/sim-dec/perf_avc_dec.res`
   and `make build/tb/sim-enc/perf_avc_enc.res` check correctness only. The
   decoder walk still issues one dropped prefix group per coefficient, because

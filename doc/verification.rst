@@ -55,8 +55,9 @@ limit (``+CYCLES``, 4,000,000 by default) ends a hung test with a failure.
        states, checks every read of the bank against it and compares the
        bank with the model after every block and at the end of each job.
    * - ``slp_tb_stall_probe``
-     - bound into the top level; counts running cycles by stall cause for
-       the throughput tests.
+     - bound into the top level; counts the cycles of each cause of
+       ``stall_cause`` and asserts in every cycle that exactly one cause is
+       high while ``job_active`` is high, and none otherwise.
    * - ``slp_regs_dpi.c``
      - compiles the software register header and returns its names and
        values to ``regs_header``.
@@ -207,7 +208,8 @@ bytes.
      - 16 back-to-back H.265 jobs of 6 to 20 16x16 and 32x32 blocks at QP
        22 statistics with 100-cycle memory latency; bins from the
        completion records over the cycles from the first begin to the last
-       end must reach 1.4 (decoder) or 1.8 (encoder) per cycle
+       end must reach 1.4 (decoder) or 1.8 (encoder) per cycle; the stall
+       causes must add up to the cycles of the completion records
      - use case 4, R12
    * - ``perf_avc_dec``, ``perf_avc_enc``
      - 12 back-to-back H.264 slices of 2 to 6 coded 4:2:0 macroblocks with
@@ -376,6 +378,50 @@ A last position outside the block (``ErrLastPos``) cannot be reached from a
 bitstream: the last position prefix is truncated unary with cMax
 (log2 size << 1) - 1 and its suffix has a fixed length, so every coded value
 lies inside the block. The check guards the walk and has no directed test.
+
+Stall breakdown
+~~~~~~~~~~~~~~~
+
+``perf_dec`` and ``perf_enc`` print the cycles of each stall cause over
+their 16 jobs. The sum of the causes must equal the sum of the cycle counts
+(word 7) of the jobs' completion records. Seed 1 gives the figures below, from
+``make build/tb/sim-dec/perf_dec.res`` and
+``make build/tb/sim-enc/perf_enc.res``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Cause
+     - Decoder (cycles)
+     - Encoder (cycles)
+   * - ``issue``
+     - 100,988 (87.0 %)
+     - 80,956 (99.2 %)
+   * - ``window``
+     - 0
+     - 0
+   * - ``forward``
+     - 0
+     - 0
+   * - ``memory``
+     - 0
+     - 0
+   * - ``init``
+     - 52
+     - 16
+   * - ``walk``
+     - 14,958 (12.9 %)
+     - 491 (0.6 %)
+   * - ``syntax``
+     - 128
+     - 179
+   * - sum of the causes
+     - 116,126
+     - 81,642
+   * - sum of the completion records
+     - 116,126
+     - 81,642
 
 Corruption campaign
 ~~~~~~~~~~~~~~~~~~~

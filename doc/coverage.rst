@@ -171,12 +171,14 @@ the line. ``region`` excludes every point from the line to the next
 Measured results
 ----------------
 
-``make coverage`` was run on commit 66a5566 with ``TB_SEED=1``, two parallel
-make jobs and two compile jobs per build. It took 12 minutes on a shared
-eight-core machine. Every build and all 93 runs passed (44 top-level tests of
-the decoder, 40 of the encoder and nine unit testbenches). The target failed
-on three cover points of the test plan. The line and branch figures meet the
-target.
+``make coverage`` was run on commit 33d089b with ``TB_SEED=1``, three
+parallel make jobs and two compile jobs per build. Of its 110 runs (52
+top-level tests of the decoder, 49 of the encoder and nine unit testbenches)
+three failed, so the target failed: ``bursts_wr`` on both variants (see the
+known failures) and the port unit testbench, which reports ``enc job 1
+snapshots 0, expected 3`` under Verilator while it passes in the simulator.
+The line and branch figures, the cover properties and the covergroups meet
+the target apart from the listed misses.
 
 .. list-table:: Line and branch coverage of the RTL, after exclusions
    :header-rows: 1
@@ -188,20 +190,20 @@ target.
      - Branch points
      - Branches
    * - arith
-     - 208/208
+     - 187/187
      - 100.0 %
-     - 423/430
-     - 98.4 %
+     - 347/352
+     - 98.6 %
    * - avc
-     - 120/120
+     - 130/130
      - 100.0 %
-     - 242/248
-     - 97.6 %
+     - 253/262
+     - 96.6 %
    * - bits
      - 61/61
      - 100.0 %
-     - 91/92
-     - 98.9 %
+     - 89/92
+     - 96.7 %
    * - common
      - 10/10
      - 100.0 %
@@ -238,14 +240,38 @@ target.
      - 4/4
      - 100.0 %
    * - total
-     - 938/940
+     - 927/929
      - 99.8 %
-     - 1635/1656
-     - 98.7 %
+     - 1568/1592
+     - 98.5 %
 
-The top-level runs alone reach 98.6 % of the line points and 97.2 % of the
-branch points. The RTL holds no cover property and the testbench no
-covergroup yet.
+All 7 cover properties of the RTL are reached.
+
+.. list-table:: Cover properties of the RTL
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Property
+     - Count
+   * - ``slp_arith_ctx_dec.cover_forward_one_ctx``
+     - 236,559
+   * - ``slp_arith_ctx_dec.cover_next_same``
+     - 257,938
+   * - ``slp_arith_dec.cover_window_empty_wait``
+     - 12
+   * - ``slp_arith_enc.cover_forward_one_ctx``
+     - 181,836
+   * - ``slp_arith_enc.cover_same_pair``
+     - 211,652
+   * - ``slp_arith_out_enc.cover_carry_long_run``
+     - 60
+   * - ``slp_arith_out_enc.cover_run_past_word``
+     - 1,322
+
+The covergroups hold 789 bins over both variants, and 781 are reached. The
+eight others are the saved-set write bins (ID 11 with OKAY, SLVERR and DECERR,
+and the ID alone, in each variant), listed as known misses because the RTL
+does not yet write saved sets. ``report.txt`` gives the count of every bin.
 
 .. list-table:: Cover points of the test plan
    :header-rows: 1
@@ -255,33 +281,31 @@ covergroup yet.
      - Reached
      - Result
    * - eight reads and eight writes outstanding
-     - 7 reads (``terminate_pcm``) and 8 writes (``stalls``) in the
-       decoder, 6 reads and 2 writes in the encoder
-     - missed
+     - 8 reads and 8 writes in the decoder, 8 reads and 4 writes in the
+       encoder
+     - missed (encoder writes), listed
    * - R beats of different IDs interleaved
-     - 4,482 beats
+     - 5,000 beats
      - hit
    * - read and write error responses
-     - 23 read, 10 write
+     - 35 read, 18 write
      - hit
    * - responses ``RspOk``, ``RspAborted``, ``RspEnded``
-     - 50,135, 2,917 and 775
+     - 58,091, 3,125 and 912
      - hit
    * - two context writes in a cycle, and two on one context
-     - 289,588 cycles with two writes, none on one context
-     - missed
+     - 368,491 cycles with two writes, none on one context
+     - missed, listed
    * - every completion code except ``ErrLastPos``
      - all
      - hit
 
-Note that ``perf_dec``, ``perf_enc`` and ``all_coded``, which the test plan
-names for the first cover point, reach at most 5 and 6 reads.
-
 Uncovered points
 ----------------
 
-These are the points left after exclusions, with the test that could reach
-each. Line numbers are those of commit 66a5566.
+These are the points left after exclusions on commit 66a5566, with the test
+that could reach each, and with that commit's line numbers. The list of the
+latest run is in ``report.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -363,6 +387,5 @@ Not run
 
 The simulator's runs of the same tests count no coverage and are not part of
 this target. The decoder's corruption campaign runs 100 of its 1,000 slices,
-as in the regular list. Every run uses seed 1 only. No cover property exists in
-the RTL, so ``--coverage-user`` records nothing from the design yet. Toggle and
-expression coverage are not measured.
+as in the regular list. Every run uses seed 1 only. Toggle and expression
+coverage are not measured.

@@ -83,7 +83,9 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 | corrupted slices flagged, one random byte each | 95 % of 1,000 | 99.2 % (992) | `make corrupt` |
 | worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.284 | `make corrupt` |
 | job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
-| RTL lines and branches covered | 90 % | 99.8 % and 98.7 % | `make coverage` |
+| RTL lines and branches covered | 90 % | 99.8 % and 98.5 % | `make coverage` |
+| cover properties of the RTL and covergroup bins reached | every one, or listed with its reason | 7 of 7 properties, 781 of 789 bins (8 listed) | `make coverage` |
+| read and write bursts in flight at most | exactly 8 | decoder 8 and 8, encoder 8 and 4 | `make top` (tests `bursts_rd`, `bursts_wr`) |
 | mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 1 proved, 0 waived | `make mutants` |
 
 In the campaign the unflagged slices wrote only in-range coefficients, and
@@ -118,12 +120,15 @@ found by review, with its reason.
 - Area: the AXI read and write buffers are about 33,000 flops because the
   project has no two-port RAM wrapper yet (the ASAP7 register-file macros
   would hold them).
-- Coverage: `make coverage` measures 99.8 % of lines and 98.7 % of branches
-  after the listed exclusions (target 90 %), but two cover points of the
-  test plan are not reached: eight writes outstanding in the encoder
-  (`bursts_wr` reaches 4), and two context writes on one context in a cycle.
-  They are listed in `dv/coverage/known_misses.txt` with the covergroup bins
-  not yet reached, so the target reports them without failing.
+- Coverage: `make coverage` measures 99.8 % of lines and 98.5 % of branches
+  after the listed exclusions (target 90 %), reaches all 7 cover properties
+  of the RTL and 781 of the 789 covergroup bins. The misses are listed in
+  `dv/coverage/known_misses.txt`: eight writes outstanding in the encoder
+  (`bursts_wr` reaches 4), two context writes on one context in a cycle, and
+  the saved-set write bins, because the RTL does not yet write saved sets.
+  The target still fails on the two failing `bursts_wr` runs and on the port
+  unit testbench, which fails under Verilator (`enc job 1 snapshots 0,
+  expected 3`) while it passes in the simulator.
 - `bursts_wr` fails on the decoder: with B responses 3,000 cycles late, 7 of
   16 completion records report 32 to 224 record bytes fewer than the job
   wrote (job 25 reports 3696 where the model gives 3728). The record data

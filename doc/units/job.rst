@@ -5,7 +5,7 @@ Job control
 the interrupt, reads job descriptors, prepares each job, offers it to the
 syntax port, and writes a completion record when the job is over. Its bus
 side, ``slp_axi``, is described in the AXI4 master section. The unit is built
-from four blocks.
+from six blocks.
 
 .. list-table::
    :header-rows: 1
@@ -23,6 +23,10 @@ from four blocks.
        write, error charging
    * - ``slp_job_srst``
      - soft reset sequencer, ``BUS_HANG``
+   * - ``slp_job_gate``
+     - packet gate on the job input stream (slice bytes or records)
+   * - ``slp_job_sets``
+     - kind and slot of each saved set in flight, for the completion flags
 
 Resets
 ------
@@ -144,8 +148,13 @@ The descriptor is checked one beat at a time, and its job fails with
 ``ErrDesc`` when any of these holds: standard above 1; H.265 with init type
 3; QP above 51; zero count 3; the record address not 16-byte aligned; the
 record length not a multiple of 16; field flag with H.265; sign hiding flag
-with H.264; decoder slice length 0; word 0 bit 15, word 2 bits [31:8], word 5
-bits [31:8] or any bit of words 7 to 15 set.
+with H.264; decoder slice length 0; word 0 bit 15, bits [31:8] of words 2,
+5, 8, 10 or 12, word 13 bits [31:2] or any bit of words 14 and 15 set. In the
+cycle after the last beat, the enabled addresses are checked for 512-byte
+alignment: the init address when ``INIT_SAVED`` is set, and each save address
+whose ``SAVE_WPP`` or ``SAVE_DEP`` bit is set. A misaligned one is
+``ErrDesc`` as well. Addresses of kinds that are not enabled are passed on
+unchecked.
 
 The cycle after the last beat settles the job's first fault in this order:
 an error beat in the descriptor (``ErrAxiRead``), a failed check
@@ -157,11 +166,23 @@ Preparation
 
 A job that initializes from the table image reads 512 bytes at
 ``TABLE_BASE + 1024 + 512 * {standard[0], init_type, slice_qp}`` on stream
-``RdTable``. ``init_start_o`` pulses in the cycle the read command is taken,
-and the 32 beats are passed to ``slp_ctx`` unchanged, error beats included.
-``idle_reserve_o`` is high from the cycle after the checks until the job
-starts or is retired. A snapshot job reads nothing and leaves
-``idle_reserve_o`` low.
+``RdTable``. A job with ``INIT_SAVED`` reads 512 bytes at its init address
+on the same stream, with the same command and ID. ``init_start_o`` pulses in
+the cycle the read command is taken, and the 32 beats are passed to
+``slp_ctx`` unchanged, error beats included.
+
+The read of a saved set is offered only while ``snap_pending`` of
+``slp_axi`` is low and the running job, if any, has no enabled save address
+equal to the init address. Sets are 512-byte aligned, so an equal address
+is the only overlap. Once offered, the command stays offered until taken,
+even if a snapshot to another address starts meanwhile. A saved-set job
+therefore waits for a writer that is still running, and for every snapshot
+write that is buffered or unanswered, but not for jobs that save elsewhere.
+At a fixed memory latency of 100 cycles, ``make unit-job`` measures its
+start 157 cycles after the end of a writer that took the wavefront set in
+mid-job, and 286 (encoder) or 288 (decoder) cycles after the end of a writer
+that saved the dependent-slice set at its end, because that set's B
+responses come first.
 
 In parallel the input read command is given: slice bytes on ``RdSlice``
 (decoder, ``slice_addr`` and ``slice_len``) or records on ``RdRecord``
@@ -182,15 +203,19 @@ completion queue has a free entry, the completion ring is not full
 job's output command was taken, no soft reset is in progress and
 ``eng_idle_i`` is high. Then, in the same cycle:
 
-* a job with a fault, or any job while ``tables_valid_i`` is low, or a
-  snapshot job when ``idle_state_i`` is not ``IdleSnapshot`` or the job
-  before it was retired without running, is retired (see Not-run jobs);
-* a table job with ``idle_state_i == IdleTable``, or a snapshot job that is
-  not retired, is offered: ``head_valid_o`` is high with ``head_tag_o``.
+* a job with a fault, or any job while ``tables_valid_i`` is low, is
+  retired (see Not-run jobs);
+* any other job with ``idle_state_i == IdleTable`` is offered:
+  ``head_valid_o`` is high with ``head_tag_o``.
 
 Once offered, the job stays offered until ``begin_i`` or a soft reset, even
 if a head condition falls meanwhile, because the port answers a begin in the
-cycle after it sees ``head_valid_o``. ``begin_i`` is honored only while
+cycle after it sees ``head_valid_o``. A ``CTRL.ABORT`` write while no job runs and the
+head is offered, without ``begin_i`` in that cycle, withdraws the offer in
+the next cycle. If ``begin_i`` then arrives (the port had decided on it in
+the cycle of the abort), the job starts and ``ErrHostAbort`` is its first
+error, as for a begin and an abort in one cycle. Otherwise the job is retired
+in that cycle with ``ErrHostAbort``. ``begin_i`` is honored only while
 ``head_valid_o`` is high. ``head_tag_o`` always shows the tag of the next-job
 stage.
 
@@ -239,8 +264,9 @@ from ``job_start_o`` to ``job_end_i``, both included). There:
 * an encoder job whose byte packet had no beat with ``last`` sends an empty
   beat with ``last`` to close it.
 * the record byte count is sampled: ``rec_bytes_o`` of ``slp_axi`` for the
-  decoder, and for the encoder the record bytes taken by the walks while the
-  job was active and had no error (``stats_i.record_bytes`` is not used).
+  decoder, and for the encoder the bytes of the job's own record packet
+  taken by the walks while the job was active and had no error
+  (``stats_i.record_bytes`` is not used).
 
 The job enters the completion queue in the cycle after its packet is closed.
 A job without an error code but with ``overflow_i`` seen gets
@@ -269,7 +295,8 @@ starts.
    * - ``code``
      - first error, 0 for success
    * - ``flags``
-     - bit 0 code not 0, bit 1 overflow seen, bit 2 not run
+     - bit 0 code not 0, bit 1 overflow seen, bit 2 not run, bits 3 and 4
+       a wavefront and a dependent-slice set written
    * - ``err_pos``
      - ``slp_err``'s byte position, 0 without an error from ``slp_err``
    * - ``stream_bytes``, ``regular_bins``, ``bypass_bins``, ``term_bins``,
@@ -293,11 +320,9 @@ Not-run jobs
 
 A retired job goes through closing and the completion queue like any other,
 in ring order, with the ``NotRun`` flag, its code and zero statistics. If
-its input read command was taken, ``slice_drop_o`` (decoder) or
-``rin_drop_o`` (encoder) pulses and ``rd_cancel_i`` cancels the read, both
-in the cycle after the retirement. Successive retirements give one drop pulse
-each. A snapshot job following a retired job always fails with
-``ErrSnapshotInvalid``.
+its input read command was taken, the packet gate is told to drop its
+packet and ``rd_cancel_i`` cancels the read, both in the cycle after the
+retirement.
 
 Late errors
 ~~~~~~~~~~~
@@ -366,9 +391,54 @@ Bus interface use
 descriptor, initial-state and input read commands come from the next-job
 stage, the output write command at job start and the completion command from
 the completion queue. During a drain all command and beat valids toward
-``slp_axi`` are low and every ``rd_ready_i`` is high. ``slice_valid_o`` and
-``rin_valid_o`` are ``rd_valid_o`` masked by the drain, so a beat may be
-withdrawn when a drain starts.
+``slp_axi`` are low and every ``rd_ready_i`` is high. ``in_valid_o`` is
+masked by the drain, so a beat may be withdrawn when a drain starts.
+
+Saved-set writes
+~~~~~~~~~~~~~~~~
+
+``slp_ctx`` takes a snapshot copy only while ``snap_room_o`` of the stream is
+high. In the cycle the copy is taken (``snap_take_i``), ``slp_job`` gives the
+``WrSnap`` command: the running job's save address of the kind in
+``snap_kind_i``, 512 bytes and the running job's slot. Room means that the
+stream can take the command in that cycle. The 32 beats of the set pass from
+``slp_ctx`` to ``slp_axi`` unchanged. The set's bursts count in
+``wr_pending_o`` of the slot, so the job completes only after their B
+responses.
+
+A running job marks each kind that it took, and the completion flags show
+the marks that are left when its record is written. ``slp_axi`` reports a
+failed burst by slot and stream only, so ``slp_job_sets`` keeps the kind and
+slot of every set in command order and follows the B responses of ID 11,
+two per set, which come back in that order. An error response clears the
+mark of its set's kind in the job of its slot, whether that job runs, closes
+or waits in the completion queue. A bus timeout charged to the slot clears
+both marks, because it names no stream. A burst that the timeout retires may
+still answer later and shift the order, which leaves the flags of later sets
+undefined until the host resets the engine, as it must after a timeout.
+
+Packet gate
+~~~~~~~~~~~
+
+The job input stream (``RdSlice`` in the decoder, ``RdRecord`` in the
+encoder) reaches the engine through ``slp_job_gate`` as ``in_beat_o``,
+``in_valid_o`` and ``in_ready_i``. Packets arrive in job order and every job
+is either started or retired in that order, so the gate needs only a count
+of packets to discard and a flag for the running job's own packet:
+
+* ``job_start_o`` marks the next packet as the running job's own. Its beats
+  are passed with the engine's ready.
+* a retirement with an input read adds one packet to discard.
+* the first cycle of ``err_valid_i`` after the start cycle (an abort), or
+  the job's end, turns the rest of the own packet into a packet to discard.
+  No beat is passed in that cycle.
+* packets to discard come ahead of the own packet and are taken at full
+  rate with ``rd_ready_i`` high.
+
+The engine therefore sees only beats of the running job and none after its
+abort, and a packet can't be left half read for the next job. Nothing is
+decided while a job runs, so the own packet is always the last one decided
+and a count is enough. The count is bounded by ``JobRing`` + 1.
 
 Checks
 ------
@@ -391,6 +461,8 @@ side, each with ``slp_err``, ``slp_axi``, an AXI4 memory with random latency,
 backpressure, error and never-answering address ranges, and a behavioral
 engine that stands in for the port (registered begin like the real one), the
 walks, the bit window or packer, the context bank and the table engine.
+The engine model fails on any input beat offered outside the running job's
+own packet, including one after the job's abort.
 Expected completion records come from the descriptors the test wrote and the
 statistics its engine model drove. The test covers every register field and
 reset value, ring pointer limits, unmapped offsets, a W1C racing its set,
@@ -398,7 +470,9 @@ every descriptor check, tables invalid and a failed header load, snapshot
 chains (used, missing, after a retired job, after a failed job), 70 random
 jobs with faults, unit errors and overflows, host abort (running, idle and
 during a completion write), read errors of the running job, the prefetched
-job (with its drop), the descriptor and the initial states, write errors,
+job (whose input must never reach the engine, with a clean job behind it),
+the descriptor and the initial states, a host abort of a head job that is
+never begun, write errors,
 source priority in ``slp_err``, the watchdog budget and its wait exclusion,
 a full completion ring, a completion error and its retry, a soft reset in
 mid-traffic with an access through the reset, a slow slave (timeout and

@@ -20,7 +20,6 @@ module tb_job_eng
     input slp_rd_beat_t in_beat_i,
     input logic in_valid_i,
     output logic in_ready_o,
-    input logic in_drop_i,
     output slp_rec_beat_t rec_beat_o,
     output logic rec_valid_o,
     input logic rec_ready_i,
@@ -38,7 +37,12 @@ module tb_job_eng
     input logic init_valid_i,
     output logic init_ready_o,
     output slp_idle_e idle_state_o,
-    input logic idle_reserve_i,
+    input logic snap_room_i,
+    output logic snap_take_o,
+    output slp_snap_e snap_kind_o,
+    output slp_snap_beat_t snap_beat_o,
+    output logic snap_beat_valid_o,
+    input logic snap_beat_ready_i,
     input logic tbl_load_i,
     input slp_rd_beat_t tbl_beat_i,
     input logic tbl_valid_i,
@@ -68,7 +72,7 @@ module tb_job_eng
   drove_t drove[int];
   int unsigned in_sum[int];
   int unsigned in_count[int];
-  int dropped_tags[$];
+  int unsigned stray_beats;
   int started_tags[$];
   int unsigned errors = 0;
   bit consumed_all = 1'b0;
@@ -81,10 +85,6 @@ module tb_job_eng
   int tag;
   int unsigned cycle;
   int unsigned begin_delay;
-  int unsigned drop_pending;
-  bit dropping;
-  int unsigned drop_bytes;
-  logic [15:0] drop_tag;
   bit own_live;
   bit own_done;
   int unsigned in_bytes;
@@ -99,9 +99,20 @@ module tb_job_eng
   bit aborted;
   int unsigned drain_delay;
 
+  // snapshot copies: a request waits for room, then 32 beats follow the handshake
+  bit snap_req;
+  slp_snap_e snap_req_kind;
+  bit copying;
+  int unsigned copy_beat;
+  bit wpp_done;
+  bit dep_done;
+  int unsigned copies;
+  int unsigned copy_waits;
+
   // context bank model
   slp_idle_e idle_state;
   int unsigned init_sum;
+  int unsigned expect_init_sum[int];
   int unsigned init_beats;
   bit init_err;
 
@@ -137,8 +148,6 @@ module tb_job_eng
       state = EngIdle;
       tag = -1;
       running_tag = -1;
-      drop_pending = 0;
-      dropping = 1'b0;
       own_live = 1'b0;
       own_done = 1'b0;
       idle_state = IdleEmpty;
@@ -160,6 +169,13 @@ module tb_job_eng
       blocks_o <= '0;
       wait_o <= 1'b0;
       init_ready_o <= 1'b0;
+      snap_take_o <= 1'b0;
+      snap_kind_o <= SnapWpp;
+      snap_beat_o <= '0;
+      snap_beat_valid_o <= 1'b0;
+      snap_req  = 1'b0;
+      copying   = 1'b0;
+      copy_beat = 0;
       tbl_ready_o <= 1'b0;
       tables_valid_o <= 1'b0;
       tbl_busy_o <= 1'b0;
@@ -170,48 +186,30 @@ module tb_job_eng
         state = EngAbort;
         aborted = 1'b1;
         drove[tag].aborted = 1'b1;
+        own_live = 1'b0;
       end
       begin_o <= 1'b0;
       job_end_o <= 1'b0;
       ev_o <= '0;
       overflow_o <= 1'b0;
 
-      // input packets: drops first, then the running job's own packet
-      if (in_drop_i) begin
-        drop_pending++;
+      // input packets: the job unit passes only the running job's own packet, and none of it
+      // after an abort
+      if (in_valid_i && !own_live) begin
+        stray_beats++;
+        fail("input beat offered outside the running job's packet");
       end
-      if (in_take) begin
-        if (dropping) begin
-          for (int unsigned i = 0; i < 32'(in_beat_i.count); i++) begin
-            if (drop_bytes < 2) begin
-              drop_tag[8*drop_bytes+:8] = in_beat_i.data[8*(32'(in_beat_i.lo)+i)+:8];
-              drop_bytes++;
-            end
-          end
-          if (in_beat_i.last) begin
-            dropping = 1'b0;
-            dropped_tags.push_back(drop_bytes == 2 ? int'(drop_tag) : -1);
-          end
-        end else begin
-          for (int unsigned i = 0; i < 32'(in_beat_i.count); i++) begin
-            logic [7:0] b;
-            b = in_beat_i.data[8*(32'(in_beat_i.lo)+i)+:8];
-            if (!aborted) begin
-              sum = sum * 31 + 32'(b);
-              in_bytes++;
-            end
-          end
-          if (in_beat_i.last) begin
-            own_done = 1'b1;
-            own_live = 1'b0;
-          end
+      if (in_take && own_live) begin
+        for (int unsigned i = 0; i < 32'(in_beat_i.count); i++) begin
+          logic [7:0] b;
+          b   = in_beat_i.data[8*(32'(in_beat_i.lo)+i)+:8];
+          sum = sum * 31 + 32'(b);
+          in_bytes++;
         end
-      end
-      if (!dropping && !own_live && (drop_pending != 0) && !(state inside {EngRun, EngAbort} &&
-                                                              !own_done)) begin
-        dropping   = 1'b1;
-        drop_bytes = 0;
-        drop_pending--;
+        if (in_beat_i.last) begin
+          own_done = 1'b1;
+          own_live = 1'b0;
+        end
       end
 
       // port: begin when the head is offered, one cycle late like the real port
@@ -273,13 +271,16 @@ module tb_job_eng
             byte_pos_o <= '0;
             wait_o <= plan.wait_always;
 
+            wpp_done = 1'b0;
+            dep_done = 1'b0;
+
             // context bank swap
-            if (cfg.init_saved) begin
-              if (idle_state != IdleSnapshot) begin
-                fail($sformatf("snapshot job %h started without a snapshot", tag));
-              end
-            end else if (idle_state != IdleTable) begin
+            if (idle_state != IdleTable) begin
               fail($sformatf("job %h started without a loaded bank", tag));
+            end else if (cfg.init_saved) begin
+              if (!expect_init_sum.exists(tag) || (init_sum != expect_init_sum[tag])) begin
+                fail($sformatf("job %h started on the wrong saved set", tag));
+              end
             end else if (!expect_block.exists(
                     tag
                 ) || (init_sum != block_sum(
@@ -380,16 +381,58 @@ module tb_job_eng
           drove[tag].err_pos = Encoder ? 32'(out_bytes) : 32'(in_bytes);
         end
 
-        if ((state == EngRun) && plan.snapshot && (cycle == 4)) begin
-          if (!idle_reserve_i && (idle_state != IdleLoading)) begin
-            idle_state = IdleSnapshot;
-            drove[tag].took_snapshot = 1'b1;
+        // snapshots: a wavefront set at a planned cycle, a dependent-slice set at the end
+        snap_take_o <= 1'b0;
+        if (copying) begin
+          if (snap_beat_valid_o && snap_beat_ready_i) begin
+            copy_beat++;
+          end else if (snap_beat_valid_o) begin
+            fail("snapshot beat not taken at once");
+          end
+          if (copy_beat == SnapBeats) begin
+            copying = 1'b0;
+            snap_beat_valid_o <= 1'b0;
+          end else begin
+            for (int i = 0; i < 16; i++) begin
+              snap_beat_o.data[8*i+:8] <=
+                  set_byte(16'(tag), int'(snap_req_kind), 16 * copy_beat + i);
+            end
+            snap_beat_o.last  <= (copy_beat == SnapBeats - 1);
+            snap_beat_valid_o <= 1'b1;
+          end
+        end else if (snap_req && (state == EngRun) && !drain_i) begin
+          if (snap_room_i) begin
+            snap_req = 1'b0;
+            snap_take_o <= 1'b1;
+            snap_kind_o <= snap_req_kind;
+            copying   = 1'b1;
+            copy_beat = 0;
+            copies++;
+            drove[tag].saved[snap_req_kind] = 1'b1;
+          end else begin
+            copy_waits++;
+          end
+        end else if (!snap_req && (state == EngRun)) begin
+          if (plan.snap_wpp && !wpp_done && (cycle >= plan.snap_cycle)) begin
+            snap_req = 1'b1;
+            snap_req_kind = SnapWpp;
+            wpp_done = 1'b1;
+          end else if (plan.snap_dep && !dep_done && own_done && out_done && !plan.hang &&
+                       (cycle >= plan.run_cycles)) begin
+            snap_req = 1'b1;
+            snap_req_kind = SnapDep;
+            dep_done = 1'b1;
           end
         end
+        if (state == EngAbort) begin
+          snap_req = 1'b0;
+        end
 
-        // end once the input is read, the output written and the time spent
-        if (!rec_valid_o && !sout_valid_o && own_done &&
-            ((state == EngAbort) || (out_done && !plan.hang && (cycle >= plan.run_cycles)))) begin
+        // end once the input is read, the output written, the time spent and every copy sent
+        if (!rec_valid_o && !sout_valid_o && !copying && !snap_req &&
+            ((state == EngAbort) || (own_done && out_done && !plan.hang &&
+                                     (cycle >= plan.run_cycles) &&
+                                     (dep_done || !plan.snap_dep)))) begin
           state = EngEnd;
           job_end_o <= 1'b1;
           wait_o <= 1'b0;
@@ -422,10 +465,7 @@ module tb_job_eng
         end
       end
 
-      in_ready_o <= ($urandom_range(
-          99
-      ) < ready_pct) &&
-          (dropping || (drop_pending != 0) || ((state inside {EngRun, EngAbort}) && !own_done));
+      in_ready_o <= ($urandom_range(99) < ready_pct) && own_live;
 
       // context bank
       if (init_valid_i && (idle_state != IdleLoading)) begin
@@ -452,8 +492,6 @@ module tb_job_eng
             end
           end
         end
-      end else if (abort_i && (idle_state == IdleSnapshot)) begin
-        idle_state = IdleEmpty;
       end
       init_ready_o <= ($urandom_range(99) < ready_pct);
 

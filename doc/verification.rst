@@ -250,8 +250,8 @@ bytes.
      - cover points
    * - ``axi_error_kinds``
      - SLVERR and then DECERR on a running job's input and output, on a
-       descriptor, on the table header and on a completion record, each
-       followed by an exact job
+       descriptor, on the table header, on a completion record and on a
+       saved set, each followed by an exact job
      - cover points, ``ErrAxiRead``, ``ErrAxiWrite``, R8
    * - ``enc_term_value``
      - encoder only: 16 jobs ending in a must-end terminate request of 0,
@@ -264,9 +264,10 @@ bytes.
        flight at the most, and asserts that there are never more
      - eight bursts in flight
    * - ``bursts_wr``
-     - 16 jobs (short ones in the decoder, one-block ones in the encoder)
-       with B responses 3,000 cycles late; exactly eight write bursts in
-       flight at the most, and never more
+     - 16 jobs with B responses 3,000 cycles late (short ones in the
+       decoder, and in the encoder three-block ones that write both saved
+       sets at their end); exactly eight write bursts in flight at the most,
+       and never more
      - eight bursts in flight
 
 .. list-table:: Error and containment tests

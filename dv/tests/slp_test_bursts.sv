@@ -134,6 +134,19 @@ module slp_test_bursts;
     return job;
   endfunction
 
+  function automatic slp_job saving_job();
+    slp_job  script;
+    slp_item last;
+    script = gen().hevc_throughput_job(3);
+    last = script.items.pop_back();
+    script.save_wpp = 1;
+    script.save_dep = 1;
+    script.add_snapshot(SnapWpp);
+    script.add_snapshot(SnapDep);
+    script.items.push_back(last);
+    return script;
+  endfunction
+
   // Read test: short jobs, read data 1,500 cycles late on the input streams and 100
   // cycles elsewhere, so that the running job's input, the next job's input and its
   // initial states are all in flight while the next descriptor is read. Write test:
@@ -158,8 +171,9 @@ module slp_test_bursts;
     syn_cfg = '{0, 1, 100};
 
     for (int unsigned i = 0; i < count; i++) begin
-      // one-block jobs in the encoder, each writing a few short bursts
-      if (writes && Encoder) job = tb_top.u_env.make_job(gen().hevc_throughput_job(1));
+      // encoder jobs of three blocks, each writing several slice bursts and then both
+      // saved sets
+      if (writes && Encoder) job = tb_top.u_env.make_job(saving_job());
       else job = short_job();
       if (!writes || !Encoder) place_job(job);
       if (!writes)

@@ -237,10 +237,12 @@ module slp_test_cover;
   endtask
 
   // SLVERR and DECERR on every stream: a running job's input and output, a
-  // descriptor, the table header and a completion record
+  // descriptor, the table header, a completion record and a saved set
   task automatic axi_error_kinds();
     logic [1:0] kinds[2] = '{AxiRespSlvErr, AxiRespDecErr};
     slp_tb_job job;
+    slp_job script;
+    slp_item last;
     logic [ApbDataW-1:0] status;
     longint unsigned addr;
     int unsigned slot;
@@ -307,6 +309,22 @@ module slp_test_cover;
       check(status[StatusCmplErr], "no CMPL_ERR after an error response to a completion write");
       tb_top.u_env.set_ctrl(32'(1) << CtrlCmplErrClear);
       tb_top.u_env.reg_write(RegIrqStatus, 32'(1) << IrqCmplErr);
+      tb_top.u_env.finish_all();
+      tb_top.u_mem.clear_faults();
+      clean();
+
+      // a saved-set write: the set is lost and the job completes with the write error
+      script = gen().hevc_throughput_job(2);
+      last = script.items.pop_back();
+      script.save_wpp = 1;
+      script.add_snapshot(SnapWpp);
+      script.items.push_back(last);
+      tb_top.u_env.factory.place_sets(script);
+      tb_top.u_mem.add_fault(script.wpp_addr, script.wpp_addr + SnapBytes - 1, 1, kinds[k], 1);
+      job = tb_top.u_env.make_job(script);
+      job.model_result.saved_write_error(SnapWpp);
+      job.skip_err_pos = 1;
+      tb_top.u_env.submit(job);
       tb_top.u_env.finish_all();
       tb_top.u_mem.clear_faults();
       clean();

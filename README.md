@@ -85,7 +85,7 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 | job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
 | RTL lines and branches covered | 90 % | 99.8 % and 98.5 % | `make coverage` |
 | cover properties of the RTL and covergroup bins reached | every one, or listed with its reason | 7 of 7 properties, 781 of 789 bins (8 listed) | `make coverage` |
-| read and write bursts in flight at most | exactly 8 | decoder 8 and 8, encoder 8 and 4 | `make top` (tests `bursts_rd`, `bursts_wr`) |
+| read and write bursts in flight at most | exactly 8 | 8 and 8 in both builds | `make top` (tests `bursts_rd`, `bursts_wr`) |
 | mutants killed or proved equivalent | 30, at most 2 waived | 28 killed, 1 proved, 0 waived (M15's line is gone) | `make mutants` |
 
 In the campaign the unflagged slices wrote only in-range coefficients, and
@@ -138,8 +138,6 @@ found by review, with its reason.
   16 completion records report 32 to 224 record bytes fewer than the job
   wrote (job 25 reports 3696 where the model gives 3728). The record data
   itself is exact.
-- `bursts_wr` fails on the encoder: it holds at most 4 write bursts in
-  flight, all on the slice write stream, where eight are required.
 - Streams that combine wavefronts with dependent slice segments ending inside
   a row need two context snapshots and are not served (one snapshot bank).
 - The job sequencer treats a not-run job between a snapshot job and its

@@ -241,9 +241,14 @@ bytes.
        EG0 suffix prefixes run from 0 to 14
      - cover points, corner case
    * - ``avc_dc_neighbors``
-     - four Intra16x16 macroblocks of a picture two wide, each with a coded
-       luma DC block
+     - nine Intra16x16 macroblocks of a picture three wide whose luma DC
+       blocks are coded in a pattern that gives every pair of left and above
+       neighbor states
      - cover points
+   * - ``cmpl_ring_full``
+     - 17 short jobs back to back while the host leaves the completion ring
+       full, then the ring drained; every job exact
+     - queue of 16 jobs, cover points
    * - ``hevc_shapes``
      - every H.265 size, component and scan with sign data hiding and no
        transquant bypass

@@ -52,7 +52,7 @@ TB_TESTS_BOTH := smoke regs regs_header random thesis avc_ctx hevc_sizes sign_hi
 	err_prefetch_init err_late_write err_cmpl_write reset_pin reset_soft reset_soft_parser
 TB_TESTS_BOTH += saved_wpp_dep saved_interleaved saved_write_error saved_raw_hazard saved_reset \
 	saved_notrun_between
-TB_TESTS_BOTH += bursts_rd bursts_wr reset_phases escape_lengths avc_dc_neighbors hevc_shapes axi_error_kinds
+TB_TESTS_BOTH += bursts_rd bursts_wr reset_phases escape_lengths avc_dc_neighbors hevc_shapes axi_error_kinds cmpl_ring_full
 TB_TESTS_dec := $(TB_TESTS_BOTH) err_arith_range err_egk_prefix err_level_range err_underrun \
 	err_trailing err_term_value err_record_overflow corrupt perf_dec
 TB_TESTS_enc := $(TB_TESTS_BOTH) enc_random enc_roundtrip enc_capacity enc_record_errors perf_enc

@@ -23,6 +23,7 @@ module slp_test_cover;
       "escape_lengths": escape_lengths();
       "avc_dc_neighbors": avc_dc_neighbors();
       "hevc_shapes": hevc_shapes();
+      "cmpl_ring_full": cmpl_ring_full();
       "axi_error_kinds": axi_error_kinds();
       "enc_term_value": enc_term_value();
       default: found = 0;
@@ -177,9 +178,10 @@ module slp_test_cover;
     tb_top.u_env.finish_all();
   endtask
 
-  // Intra16x16 macroblocks of a picture two macroblocks wide, every one with a coded
-  // luma DC block, so that the last one sees both neighbors coded
+  // Intra16x16 macroblocks of a picture three macroblocks square whose luma DC blocks
+  // are coded in a pattern that gives every left and above neighbor pair
   task automatic avc_dc_neighbors();
+    bit coded[3][3] = '{'{0, 1, 0}, '{1, 0, 1}, '{1, 0, 1}};
     slp_job job;
     slp_block blk;
     slp_unit_t unit;
@@ -187,21 +189,47 @@ module slp_test_cover;
     tb_top.u_env.start();
     job = new(StdAvc, 0, 26);
     job.add_begin();
-    for (int unsigned mb = 0; mb < 4; mb++) begin
-      if (mb != 0) job.add_terminate(TermEndOfSlice, 0);
-      unit = '0;
-      unit.mb_x = 9'(mb % 2);
-      unit.left_avail = (mb % 2 == 1);
-      unit.above_avail = (mb >= 2);
-      unit.intra = 1;
-      unit.intra16x16 = 1;
-      job.add_unit(unit);
-      blk = slp_block::avc(0, 0, 0, mb);
-      blk.coef[avc_slot(0, 0, gen().below(16))] = gen().chance(50) ? 1 : -2;
-      job.add_residual(blk);
+    for (int unsigned row = 0; row < 3; row++) begin
+      for (int unsigned column = 0; column < 3; column++) begin
+        if (row != 0 || column != 0) job.add_terminate(TermEndOfSlice, 0);
+        unit = '0;
+        unit.mb_x = 9'(column);
+        unit.left_avail = (column != 0);
+        unit.above_avail = (row != 0);
+        unit.intra = 1;
+        unit.intra16x16 = 1;
+        job.add_unit(unit);
+        blk = slp_block::avc(0, 0, 0, 3 * row + column);
+        if (coded[row][column])
+          blk.coef[avc_slot(0, 0, gen().below(16))] = gen().chance(50) ? 1 : -2;
+        job.add_residual(blk);
+      end
     end
     job.add_terminate(TermMustEnd, 1);
     tb_top.u_env.submit(tb_top.u_env.make_job(job));
+    tb_top.u_env.finish_all();
+  endtask
+
+  // Seventeen short jobs back to back while the host holds the completion ring, so
+  // that the last one ends with 16 records unread and waits for room
+  task automatic cmpl_ring_full();
+    logic [ApbDataW-1:0] head;
+
+    tb_top.u_env.start();
+    mem_fast();
+    syn_cfg = '{0, 1, 100};
+    tb_top.u_env.hold_cmpl = 1;
+    for (int unsigned i = 0; i <= JobRing; i++)
+      tb_top.u_env.submit(tb_top.u_env.make_job(gen().hevc_throughput_job(1)));
+    for (int i = 0; i < 200; i++) begin
+      tb_top.u_env.cycles(100);
+      tb_top.u_env.reg_read(RegCmplHead, head);
+      if (((head[4:0] - 5'(tb_top.u_env.cmpl_tail)) & 31) == JobRing) break;
+    end
+    check(((head[4:0] - 5'(tb_top.u_env.cmpl_tail)) & 31) == JobRing, $sformatf(
+          "CMPL_HEAD %0d: the completion ring never filled", head));
+    tb_top.u_env.cycles(2000);
+    tb_top.u_env.hold_cmpl = 0;
     tb_top.u_env.finish_all();
   endtask
 

@@ -117,12 +117,6 @@ found by review, with its reason.
 - `make gate-sim` passes the smoke test on both netlists, but the
   testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
   they stay bound to signals that a netlist lacks.
-- Soft resets race the syntax port's responses at the rise of the drain:
-  `saved_reset` of the encoder (and `reset_soft` of the encoder before the
-  last merge of main) sees a request answered `RspOk` in the first cycles
-  after the drain rises, where the interface specification requires
-  `RspAborted` for every request not yet answered, and `reset_soft` of the
-  decoder sees a response for which the testbench holds no request.
 - `enc_record_errors` fails in test construction: on seed 1 the model builds
   a record stream without the error that the test asks for.
 - Coverage: `make coverage` measures 99.8 % of lines and 98.5 % of branches
@@ -138,11 +132,6 @@ found by review, with its reason.
   16 completion records report 32 to 224 record bytes fewer than the job
   wrote (job 25 reports 3696 where the model gives 3728). The record data
   itself is exact.
-- Streams that combine wavefronts with dependent slice segments ending inside
-  a row need two context snapshots and are not served (one snapshot bank).
-- The job sequencer treats a not-run job between a snapshot job and its
-  predecessor as invalidating the snapshot, while the specification and the
-  reference model keep it valid; no test exercises this case.
 - `ErrLastPos` cannot be reached from a bitstream, because the last-position
   binarization bounds the position; the check stays as a guard and has no
   test.

@@ -171,14 +171,14 @@ the line. ``region`` excludes every point from the line to the next
 Measured results
 ----------------
 
-``make coverage`` was run on commit 33d089b with ``TB_SEED=1``, three
-parallel make jobs and two compile jobs per build. Of its 110 runs (52
-top-level tests of the decoder, 49 of the encoder and nine unit testbenches)
-three failed, so the target failed: ``bursts_wr`` on both variants (see the
-known failures) and the port unit testbench, which reports ``enc job 1
-snapshots 0, expected 3`` under Verilator while it passes in the simulator.
-The line and branch figures, the cover properties and the covergroups meet
-the target apart from the listed misses.
+``make coverage`` was run on commit 064d113 with ``TB_SEED=1``, three
+parallel make jobs and two compile jobs per build. Of its 124 runs (59
+top-level tests of the decoder, 56 of the encoder and nine unit testbenches)
+two failed, ``bursts_wr`` of the decoder and ``enc_record_errors`` of the
+encoder, both listed known failures. The target also failed on an exclusion
+of ``dv/coverage/job.excl`` whose source line now occurs twice. The line and
+branch figures meet the target, every cover property of the RTL is reached,
+and every covergroup bin is reached apart from the listed misses.
 
 .. list-table:: Line and branch coverage of the RTL, after exclusions
    :header-rows: 1
@@ -190,29 +190,29 @@ the target apart from the listed misses.
      - Branch points
      - Branches
    * - arith
-     - 187/187
-     - 100.0 %
-     - 347/352
-     - 98.6 %
+     - 192/193
+     - 99.5 %
+     - 386/390
+     - 99.0 %
    * - avc
-     - 130/130
-     - 100.0 %
-     - 253/262
-     - 96.6 %
+     - 128/129
+     - 99.2 %
+     - 251/260
+     - 96.5 %
    * - bits
-     - 61/61
+     - 55/55
      - 100.0 %
-     - 89/92
-     - 96.7 %
+     - 83/86
+     - 96.5 %
    * - common
-     - 10/10
+     - 15/15
      - 100.0 %
-     - 7/7
-     - 100.0 %
+     - 21/23
+     - 91.3 %
    * - ctx
-     - 16/16
+     - 17/17
      - 100.0 %
-     - 22/22
+     - 20/20
      - 100.0 %
    * - err
      - 13/13
@@ -220,15 +220,15 @@ the target apart from the listed misses.
      - 18/18
      - 100.0 %
    * - hevc
-     - 292/294
+     - 290/292
      - 99.3 %
-     - 453/455
+     - 449/451
      - 99.6 %
    * - job
-     - 207/207
-     - 100.0 %
-     - 355/360
-     - 98.6 %
+     - 223/226
+     - 98.7 %
+     - 391/399
+     - 98.0 %
    * - nbr
      - 10/10
      - 100.0 %
@@ -240,12 +240,10 @@ the target apart from the listed misses.
      - 4/4
      - 100.0 %
    * - total
-     - 927/929
-     - 99.8 %
-     - 1568/1592
-     - 98.5 %
-
-All 7 cover properties of the RTL are reached.
+     - 944/951
+     - 99.3 %
+     - 1643/1671
+     - 98.3 %
 
 .. list-table:: Cover properties of the RTL
    :header-rows: 1
@@ -254,24 +252,32 @@ All 7 cover properties of the RTL are reached.
    * - Property
      - Count
    * - ``slp_arith_ctx_dec.cover_forward_one_ctx``
-     - 236,559
+     - 270,441
    * - ``slp_arith_ctx_dec.cover_next_same``
-     - 257,938
+     - 300,854
    * - ``slp_arith_dec.cover_window_empty_wait``
      - 12
    * - ``slp_arith_enc.cover_forward_one_ctx``
-     - 181,836
+     - 217,036
    * - ``slp_arith_enc.cover_same_pair``
-     - 211,652
+     - 249,980
    * - ``slp_arith_out_enc.cover_carry_long_run``
      - 60
    * - ``slp_arith_out_enc.cover_run_past_word``
      - 1,322
+   * - ``slp_core.init_beat_during_job``
+     - 29,818
+   * - ``slp_core.init_during_job``
+     - 962
+   * - ``slp_job_seq.cmpl_ring_full_waiting``
+     - 3
 
-The covergroups hold 789 bins over both variants, and 781 are reached. The
-eight others are the saved-set write bins (ID 11 with OKAY, SLVERR and DECERR,
-and the ID alone, in each variant), listed as known misses because the RTL
-does not yet write saved sets. ``report.txt`` gives the count of every bin.
+The covergroups hold 789 bins over both variants, and 785 are reached. The
+four others are the encoder's record error codes in ``cg_completion``
+(``ErrRecordField``, ``ErrRecordEmpty``, ``ErrSignParity`` and
+``ErrRecordUnderrun``), listed as known misses because ``enc_record_errors``
+fails in its construction on seed 1. ``report.txt`` gives the count of every
+bin.
 
 .. list-table:: Cover points of the test plan
    :header-rows: 1
@@ -281,20 +287,19 @@ does not yet write saved sets. ``report.txt`` gives the count of every bin.
      - Reached
      - Result
    * - eight reads and eight writes outstanding
-     - 8 reads and 8 writes in the decoder, 8 reads and 4 writes in the
-       encoder
-     - missed (encoder writes), listed
+     - 8 reads and 8 writes in each variant
+     - hit
    * - R beats of different IDs interleaved
-     - 5,000 beats
+     - 7,428 beats
      - hit
    * - read and write error responses
-     - 35 read, 18 write
+     - 48 read, 26 write
      - hit
    * - responses ``RspOk``, ``RspAborted``, ``RspEnded``
-     - 58,091, 3,125 and 912
+     - 62,414, 3,380 and 1,154
      - hit
    * - two context writes in a cycle, and two on one context
-     - 368,491 cycles with two writes, none on one context
+     - 394,434 cycles with two writes, none on one context
      - missed, listed
    * - every completion code except ``ErrLastPos``
      - all

@@ -83,8 +83,8 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 | corrupted slices flagged, one random byte each | 95 % of 1,000 | 99.2 % (992) | `make corrupt` |
 | worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.284 | `make corrupt` |
 | job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
-| RTL lines and branches covered | 90 % | 99.8 % and 98.5 % | `make coverage` |
-| cover properties of the RTL and covergroup bins reached | every one, or listed with its reason | 7 of 7 properties, 781 of 789 bins (8 listed) | `make coverage` |
+| RTL lines and branches covered | 90 % | 99.3 % and 98.3 % | `make coverage` |
+| cover properties of the RTL and covergroup bins reached | every one, or listed with its reason | 10 of 10 properties, 785 of 789 bins (4 listed) | `make coverage` |
 | read and write bursts in flight at most | exactly 8 | 8 and 8 in both builds | `make top` (tests `bursts_rd`, `bursts_wr`) |
 | mutants killed or proved equivalent | 30, at most 2 waived | 28 killed, 1 proved, 0 waived (M15's line is gone) | `make mutants` |
 
@@ -119,15 +119,14 @@ found by review, with its reason.
   they stay bound to signals that a netlist lacks.
 - `enc_record_errors` fails in test construction: on seed 1 the model builds
   a record stream without the error that the test asks for.
-- Coverage: `make coverage` measures 99.8 % of lines and 98.5 % of branches
-  after the listed exclusions (target 90 %), reaches all 7 cover properties
-  of the RTL and 781 of the 789 covergroup bins. The misses are listed in
-  `dv/coverage/known_misses.txt`: eight writes outstanding in the encoder
-  (`bursts_wr` reaches 4), two context writes on one context in a cycle, and
-  the saved-set write bins, because the RTL does not yet write saved sets.
-  The target still fails on the two failing `bursts_wr` runs and on the port
-  unit testbench, which fails under Verilator (`enc job 1 snapshots 0,
-  expected 3`) while it passes in the simulator.
+- Coverage: `make coverage` measures 99.3 % of lines and 98.3 % of branches
+  after the listed exclusions (target 90 %), and reaches all 10 cover
+  properties of the RTL and 785 of the 789 covergroup bins. The misses are
+  listed in `dv/coverage/known_misses.txt`: two context writes on one context
+  in a cycle, and the encoder's record error codes, because
+  `enc_record_errors` fails in its construction. The target still fails on
+  that run, on `bursts_wr` of the decoder, and on an exclusion in
+  `dv/coverage/job.excl` whose source line now occurs twice.
 - `bursts_wr` fails on the decoder: with B responses 3,000 cycles late, 7 of
   16 completion records report 32 to 224 record bytes fewer than the job
   wrote (job 25 reports 3696 where the model gives 3728). The record data

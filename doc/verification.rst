@@ -61,6 +61,10 @@ limit (``+CYCLES``, 4,000,000 by default) ends a hung test with a failure.
      - bound into the top level; counts the cycles of each cause of
        ``stall_cause`` and asserts in every cycle that exactly one cause is
        high while ``job_active`` is high, and none otherwise.
+   * - ``slp_tb_cov``, ``slp_tb_cov_probe``
+     - the covergroups of the test plan (see Cover points); the probe is
+       bound into the top level only where the design is RTL
+       (``SLP_GATES`` undefined), like the stall probe.
    * - ``slp_regs_dpi.c``
      - compiles the software register header and returns its names and
        values to ``regs_header``.

@@ -196,6 +196,8 @@ module tb_top;
   );
 
   slp_tb_bind u_bind ();
+  slp_tb_cov_bind u_cov_bind ();
+  slp_tb_cov u_cov ();
 
   slp_test_basic u_test_basic ();
   slp_test_func u_test_func ();
@@ -205,6 +207,8 @@ module tb_top;
   slp_test_enc u_test_enc ();
   slp_test_saved u_test_saved ();
   slp_test_perf_avc u_test_perf_avc ();
+  slp_test_bursts u_test_bursts ();
+  slp_test_cover u_test_cover ();
 
   // outputs that must stay low in reset and for two cycles after it
   int unsigned since_reset;
@@ -351,6 +355,8 @@ module tb_top;
     if (!found) u_test_enc.run(test_name, found);
     if (!found) u_test_saved.run(test_name, found);
     if (!found) u_test_perf_avc.run(test_name, found);
+    if (!found) u_test_bursts.run(test_name, found);
+    if (!found) u_test_cover.run(test_name, found);
     if (!found) fail($sformatf("no test named %s", test_name));
     finish_test();
   end

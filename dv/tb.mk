@@ -17,6 +17,9 @@ TB_FILES := \
 	dv/tb/slp_tb_ctx_probe.sv \
 	dv/tb/slp_tb_stall_probe.sv \
 	dv/tb/slp_tb_env.sv \
+	dv/tb/slp_tb_cov.sv \
+	dv/tb/slp_tb_cov_probe.sv \
+	dv/tb/slp_tb_cov_bind.sv \
 	dv/tb/slp_tb_bind.sv \
 	dv/tests/slp_test_basic.sv \
 	dv/tests/slp_test_func.sv \
@@ -26,6 +29,8 @@ TB_FILES := \
 	dv/tests/slp_test_enc.sv \
 	dv/tests/slp_test_saved.sv \
 	dv/tests/slp_test_perf_avc.sv \
+	dv/tests/slp_test_bursts.sv \
+	dv/tests/slp_test_cover.sv \
 	dv/tb/tb_top.sv
 TB_INCS := +incdir+rtl/include +incdir+dv/model +incdir+dv/tb
 TB_C := dv/tb/slp_regs_dpi.c
@@ -47,11 +52,13 @@ TB_TESTS_BOTH := smoke regs regs_header random thesis avc_ctx hevc_sizes sign_hi
 	err_prefetch_init err_late_write err_cmpl_write reset_pin reset_soft reset_soft_parser
 TB_TESTS_BOTH += saved_wpp_dep saved_interleaved saved_write_error saved_raw_hazard saved_reset \
 	saved_notrun_between
+TB_TESTS_BOTH += bursts_rd bursts_wr reset_phases escape_lengths avc_dc_neighbors hevc_shapes axi_error_kinds cmpl_ring_full
 TB_TESTS_dec := $(TB_TESTS_BOTH) err_arith_range err_egk_prefix err_level_range err_underrun \
 	err_trailing err_term_value err_record_overflow corrupt perf_dec
 TB_TESTS_enc := $(TB_TESTS_BOTH) enc_random enc_roundtrip enc_capacity enc_record_errors perf_enc
 TB_TESTS_dec += perf_avc_dec
 TB_TESTS_enc += perf_avc_enc
+TB_TESTS_enc += enc_term_value
 
 # the regular list runs a tenth of the corruption campaign; make corrupt runs all of it
 TB_ARGS_corrupt ?= +JOBS=100

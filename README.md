@@ -112,9 +112,10 @@ found by review, with its reason.
 - `make mutants-equiv`: the proof that mutant M16 leaves `slp_hevc_dec_req`
   unchanged at its ports does not pass on the restructured H.265 request
   walk. With the candidate states, the pick and the request formed from it
-  left unmatched, eqy still finds the partition of `bin_req_valid_o` not
-  equivalent, and the run had not ended after 12 minutes. No test kills M16,
-  so it is counted as equivalent without a passing proof.
+  left unmatched, eqy finds the partitions of `bin_req_valid_o` and of 48
+  bits of `u_req.desc_q` not equivalent, because those cut points depend on
+  the unmatched loop. The run was stopped after 16 minutes. No test kills
+  M16, so it is counted as equivalent without a passing proof.
 - Layout: `make pnr` takes the builds (over 200,000 cells each) unit by
   unit. Every unit routes without router DRC violations, but `slp_hevc_dec`
   misses setup at the slow corner by 10.9 ps (bin result to next bin

@@ -234,7 +234,9 @@ Results
 
 The synthesis and layout figures below were measured on the RTL of commit
 1ce3d14 with the constraints and scripts described here, and the gate-level
-simulation on commit 6d19d63.
+simulation on commit 6d19d63. The setup figures of the H.265 walks and the
+watchdog, in the ``context_stage`` row of the named paths and in the table
+after it, were measured on commit efc2524.
 
 Synthesis of the builds (``make synth``):
 
@@ -296,18 +298,65 @@ Named paths of the decoder (``make synth``), by ideal clocks:
      - +1,734.0 ps
      - 24
    * - ``context_stage``
-     - ``u_arith.res_q[18]`` to ``u_arith.u_ctx/b_lps_q[36]``
-     - -259.6 ps
-     - 72
+     - ``u_hevc.u_req.seq_q[93]`` to ``u_arith.u_ctx/a_row_q[30]``
+     - -89.7 ps
+     - 45
    * - ``bypass_commit``
      - ``u_arith.used_q[4]`` to ``u_arith.u_ctx/a_row_q[67]``
      - +84.4 ps
      - 54
 
-The two-bin decision loop and the bypass commit meet the clock. The worst path
-of the decoder ends in the context stage but starts at the result register of
-the engine: the result goes through the port and the H.265 walk into the next
-request, whose context is then read. The bank read alone leaves 1.7 ns.
+The two-bin decision loop meets the clock. The worst path of the decoder ends
+in the context stage and starts at the phase register of the H.265 request
+walk: the phase chooses the walk's candidate states, whose contexts go
+through the port into the bank read. Of the 90 failing endpoints, 51 context
+stage registers have their worst path from that phase register, and 39 from
+the engine's result register (at most -74.7 ps, into ``b_next_q`` and
+``b_lps_q``). The bank read alone leaves 1.5 ns.
+
+Setup paths of the H.265 walks and the watchdog (``make synth``), worst slack
+with ideal clocks, before (commit 1ce3d14) and after (commit efc2524):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before
+     - After
+   * - decoder, result register into the context stage
+     - -259.6 ps
+     - -74.7 ps
+   * - decoder, walk phase register into the context stage
+     - not reported apart
+     - -89.7 ps
+   * - decoder, walk sequence register to its descriptor register
+     - -104.8 ps
+     - +53.5 ps or more (worst path into ``u_hevc``)
+   * - encoder, H.265 emit stage, mask register to buffer register
+     - -252.2 ps
+     - +152.2 ps or more (worst path into ``u_hevc``)
+   * - encoder, watchdog budget sum to the budget register
+     - -160.7 ps
+     - +107.7 ps or more (worst path into ``u_core``, in ``u_err``)
+   * - decoder build, worst slack / total negative slack
+     - -259.6 ps / -24,654.8 ps
+     - -89.7 ps / -2,782.6 ps
+   * - decoder build, slack by the layout estimate
+     - +9 ps
+     - +8 ps
+   * - encoder build, worst slack / total negative slack
+     - -252.2 ps / -18,999.5 ps
+     - -46.5 ps / -46.5 ps
+   * - encoder build, slack by the layout estimate
+     - +56 ps
+     - +32 ps
+
+The targets are those of the synthesis table above. The worst path of the
+encoder runs inside its arithmetic coder, from ``u_arith.u_out.run_q[4]`` to
+``u_arith.u_out.run_q[34]``. The encoder emit stage builds, binarizes and
+inserts its bypass strings in three stages, and the watchdog sums its budget
+in three steps of adders no wider than 33 bits. The worst path into
+``u_core`` of the decoder is in ``u_err`` too, with +92.7 ps.
 
 Layout of the units (``make pnr``). Every unit had every signal net routed
 and no violation in the router's DRC report. Cells are those of the routed
@@ -528,14 +577,12 @@ Not run or not passed
   ended without an answer after an hour (exit 2), because no relation between
   the registers was found.
 * The ideal-clock slack of synthesis (``make synth``) is negative in both
-  builds: -259.6 ps in the decoder (``u_arith.res_q[18]`` to
-  ``u_arith.u_ctx/b_lps_q[36]``, 72 cells) and -252.2 ps in the encoder
-  (``u_hevc.u_emit.mask_q[9]`` to ``u_hevc.u_emit.buf_q[14]``, 61 cells).
-  Further below zero are ``u_err.budget_q[63]`` of the encoder, from
-  ``u_job.u_regs.wdog_base_q[1]`` (-160.7 ps, 77 cells), and
-  ``u_hevc.u_req.desc_q[70]`` of the decoder, from ``u_hevc.u_req.seq_q[91]``
-  (-104.8 ps, 59 cells). The estimate of the layout and both routed builds
-  meet the clock.
+  builds: -89.7 ps in the decoder (``u_hevc.u_req.seq_q[93]`` to
+  ``u_arith.u_ctx/a_row_q[30]``, 45 cells, commit efc2524), where the H.265
+  walk's phase register chooses the candidate whose contexts are read in the
+  same cycle, and -46.5 ps in the encoder (``u_arith.u_out.run_q[4]`` to
+  ``u_arith.u_out.run_q[34]``). The estimate of the layout meets the clock in
+  both builds.
 * With a hold uncertainty of 60 ps, hold repair reached its buffer limit in
   ``slp_ctx``, ``slp_arith_dec``, ``slp_avc_dec`` and ``slp_port_dec`` and hold
   failed at BC by up to 17.2 ps. The hold uncertainty is 20 ps since, for the

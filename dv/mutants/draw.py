@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Draw mutant lines once with shuf and pick each fault from a fixed operator list.
 
-Usage: draw.py SEED COUNT TABLE
-Appends COUNT new rows to TABLE (half control, half data), never touching existing rows.
-shuf's random source is a SHA-256 chain of the SEED text, so a draw can be repeated.
+Usage: draw.py SEED TOTAL TABLE
+Appends rows to TABLE until TOTAL stand, half control and half data, never touching
+existing rows. shuf's random source is a SHA-256 chain of the SEED text, so a draw
+can be repeated.
 """
 import hashlib
 import re
@@ -12,7 +13,7 @@ import sys
 import tempfile
 from pathlib import Path
 
-UNITS = ["job", "err", "bits", "arith", "ctx", "avc", "hevc", "nbr"]
+UNITS = ["job", "err", "bits", "arith", "ctx", "avc", "hevc", "nbr", "common"]
 
 # the unit test that owns each file, by file name prefix
 TESTS = [
@@ -26,6 +27,10 @@ TESTS = [
     ("slp_avc", "unit-avc"),
     ("slp_hevc", "unit-hevc"),
     ("slp_nbr", "unit-nbr"),
+    ("slp_fifo", "unit-axi"),
+    ("slp_ram_2p", "unit-axi"),
+    ("slp_ram_1p", "unit-nbr"),
+    ("slp_rst_sync", "unit-job"),
 ]
 
 
@@ -82,16 +87,20 @@ def shuffled(items, seed):
 
 
 def main():
-    seed, count, table = sys.argv[1], int(sys.argv[2]), Path(sys.argv[3])
+    seed, total, table = sys.argv[1], int(sys.argv[2]), Path(sys.argv[3])
     existing = table.read_text().splitlines() if table.exists() else []
-    taken = {tuple(r.split("\t")[1:3]) for r in existing[1:]}
+    standing = [r.split("\t") for r in existing[1:]]
+    taken = {(r[1], r[2]) for r in standing}
     rows = [r for r in candidates() if (r[2], str(r[3])) not in taken]
     picked = []
     for kind in ("control", "data"):
+        missing = total // 2 - sum(r[3] == kind for r in standing)
         pool = shuffled([r for r in rows if r[0] == kind], seed + kind)
-        picked += pool[: count // 2]
+        picked += pool[: max(missing, 0)]
     out = existing or ["id\tfile\tline\tkind\told\tnew\ttest"]
-    next_id = len(out)
+
+    # new rows are numbered after the last standing one
+    next_id = max((int(r[0][1:]) for r in standing), default=0) + 1
     for kind, unit, path, number, text, (old, new) in picked:
         mutated = text.replace(old, new, 1)
         out.append(f"M{next_id:02d}\t{path}\t{number}\t{kind}\t{text.strip()}\t{mutated.strip()}\t{test_of(path)}")

@@ -9,6 +9,16 @@ out=${3:-build/mutants}
 limit=${MUTANT_TIME_LIMIT:-600}
 parallel=${MUTANT_JOBS:-4}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
+proofs=dv/mutants/equiv/proved.tsv
+
+# a proof counts only while its recorded digest matches the current sources
+proved() {
+  local id=$1 recorded current
+  recorded=$(grep "^$id"$'\t' "$proofs" 2>/dev/null | cut -f2)
+  [[ -n $recorded && -d dv/mutants/equiv/$id ]] || return 1
+  current=$(dv/mutants/equiv/digest.sh "$id" 2>/dev/null) || return 1
+  [[ $current == "$recorded" ]]
+}
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -23,11 +33,13 @@ run_one() {
   (cd "$copy" && timeout "$limit" make -s "$test" BUILD=build > mutant.log 2>&1)
   local status=$?
   if [[ $status -eq 0 ]]; then
-    if [[ -d dv/mutants/equiv/$id ]]; then
-      echo "$id EQUIVALENT: proof in dv/mutants/equiv/$id (make mutants-equiv)"
+    if proved "$id"; then
+      echo "$id EQUIVALENT: proof dv/mutants/equiv/$id passed on $(grep "^$id"$'\t' "$proofs" | cut -f3)"
       rm -rf "$copy"
     elif grep -q "^$id"$'\t' "$waivers" 2>/dev/null; then
       echo "$id WAIVED $test: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
+    elif [[ -d dv/mutants/equiv/$id ]]; then
+      echo "$id SURVIVED $test ($file:$line), no passing proof recorded for the current sources"
     else
       echo "$id SURVIVED $test ($file:$line)"
     fi
@@ -42,8 +54,8 @@ run_one() {
     echo "$id ERROR: $test gave no verdict (see $copy/mutant.log)"
   fi
 }
-export -f run_one
-export out limit waivers
+export -f run_one proved
+export out limit waivers proofs
 
 mkdir -p "$out"
 tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test; do

@@ -2,18 +2,24 @@
 # eqy proof that mutant M16 leaves the ports of slp_hevc_dec_req unchanged, and so
 # those of the H.265 unit that instantiates it; run from the repository root with
 # an optional work folder (default build/equiv/M16)
+# The row's record in dv/mutants/equiv/proved.tsv is deleted first and written back
+# only when eqy passes, with the digest of the sources taken before the run.
 set -euo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../../.." && pwd)
 work=$(realpath -m "${1:-$root/build/equiv/M16}")
 id=M16
 
+record=$root/dv/mutants/equiv/proved.tsv
+
+digest=$(cd "$root" && dv/mutants/equiv/digest.sh "$id")
+grep -v "^$id"$'\t' "$record" > "$record.new" || true
+mv "$record.new" "$record"
+
 rm -rf "$work"
 mkdir -p "$work/gold" "$work/gate"
 for side in gold gate; do
-  cp "$root/rtl/include/slp_assert.svh" "$root/rtl/pkg/slp_pkg.sv" \
-     "$root/rtl/hevc/slp_hevc_pkg.sv" "$root/rtl/hevc/slp_hevc_dec_ctx.sv" \
-     "$root/rtl/hevc/slp_hevc_dec_form.sv" "$root/rtl/hevc/slp_hevc_dec_req.sv" "$work/$side/"
+  grep -v '^\s*$' "$here/sources" | (cd "$root" && xargs cp -t "$work/$side/")
 done
 cp "$here/M16.eqy" "$here/dec_req_reset_wrap.sv" "$work/"
 
@@ -40,5 +46,8 @@ fi
 
 cd "$work"
 eqy -f -j "${EQY_JOBS:-2}" M16.eqy > eqy.log 2>&1 || true
-tail -1 eqy.log
+result=$(tail -1 eqy.log)
+echo "$result"
+
 grep -q "DONE (PASS" eqy.log
+printf '%s\t%s\t%s\t%s\n' "$id" "$digest" "$(date -u +%F)" "$result" >> "$record"

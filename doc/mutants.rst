@@ -1,20 +1,93 @@
 Mutants
 =======
 
-Thirty one-line faults were drawn once across the units by
-``dv/mutants/draw.py``, which takes the lines with ``shuf`` (its random source
-is a SHA-256 chain of a seed text) and picks each fault from a fixed operator
-list, fifteen on lines that its pattern classes as control and fifteen as
-data. The table ``dv/mutants/mutants.tsv`` holds, per row, the file and line,
-the old text, the new text and the unit test that must catch it. It was
-committed before any run, and rows leave it only if they do not build or
-their line is gone.
+The mutant table ``dv/mutants/mutants.tsv`` holds thirty one-line faults in
+the RTL. Each row gives the file and line, the kind (control or data), the
+old text, the new text and the unit test that must catch the fault. The lines
+are drawn by ``dv/mutants/draw.py``, which shuffles the candidate lines with
+``shuf`` (its random source is a SHA-256 chain of a seed text) and takes the
+first operator of a fixed list that the line contains. A line counts as
+control when it names a valid, ready, state, start, end, abort, busy, idle,
+pending, drop, done, last, full, empty or count signal, and as data
+otherwise. Half of the rows are control and half are data.
+
+The table is committed before any of its rows is run. A row leaves it only if
+it does not build or its line is gone, and a later draw only adds rows. The
+line number of a row follows its statement when the RTL moves, while the old
+and new text stay exactly as drawn.
+
+Units
+-----
+
+Lines are drawn from the folders ``job``, ``err``, ``bits``, ``arith``,
+``ctx``, ``avc``, ``hevc``, ``nbr`` and ``common`` of ``rtl/``. The unit test
+that owns a file is chosen by its name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Files
+     - Unit test
+   * - ``slp_axi_*``
+     - ``unit-axi``
+   * - ``slp_job_*``, ``slp_err``
+     - ``unit-job``
+   * - ``slp_port_*``
+     - ``unit-port``
+   * - ``slp_arith_*``
+     - ``unit-arith``
+   * - ``slp_bits_*``
+     - ``unit-bits``
+   * - ``slp_ctx*``
+     - ``unit-ctx``
+   * - ``slp_avc_*``
+     - ``unit-avc``
+   * - ``slp_hevc_*``
+     - ``unit-hevc``
+   * - ``slp_nbr``
+     - ``unit-nbr``
+   * - ``slp_fifo``, ``slp_ram_2p``
+     - ``unit-axi``
+   * - ``slp_ram_1p``
+     - ``unit-nbr``
+   * - ``slp_rst_sync``
+     - ``unit-job``
+
+The wrappers in ``rtl/common`` were added to the draw together with M31.
+They had not been candidates for M01 to M30. ``rtl/top`` is not drawn,
+because ``slp_core`` and the two tops are exercised only by the top-level
+tests and no unit test owns them. ``rtl/pkg`` and ``rtl/include`` hold only
+types, constants and macros.
+
+Running
+-------
 
 ``make mutants`` applies each row to its own copy of the tree with
-``dv/mutants/apply.py`` (at the drawn line, or at the nearest line with the
-drawn text if the file has moved) and runs the row's test. A failing verdict
-of the test or its cycle watchdog kills the mutant. A build error, a
-wall-clock time-out or a row whose text is gone fails the target.
+``dv/mutants/apply.py`` and runs the row's unit test there. The fault is
+placed at the row's line, or at the line with the drawn text nearest to it.
+A failing verdict of the test, one of its checks or an assertion kills the
+mutant. A build error, a wall-clock time-out (600 s) or a row whose text is
+gone fails the target, and so does a survivor that is neither proved nor
+waived. ``MUTANT_JOBS`` sets how many copies run at once (4 by default).
+
+A survivor can be proved equivalent with eqy. Its proof sits in
+``dv/mutants/equiv/<id>``, with a ``prove.sh`` and a ``sources`` list of the
+RTL that it reads. ``make mutants-equiv`` runs every proof. A proof first
+deletes its row from ``dv/mutants/equiv/proved.tsv`` and writes it back only
+when eqy passes, together with the date and a digest of the table row, the
+proof folder and the listed sources. ``make mutants`` reports a survivor as
+equivalent only when the recorded digest equals that of the current files,
+so a proof that failed, was stopped or predates a change of its RTL does not
+count. Note that the proofs take several minutes each and run outside
+``make ci``.
+
+A survivor that can be neither killed nor proved is waived in
+``dv/mutants/waivers.tsv`` with its reason. At most two rows may be waived.
+
+Results
+-------
+
+``make mutants`` on the current tree gives the following.
 
 .. list-table::
    :header-rows: 1
@@ -22,24 +95,193 @@ wall-clock time-out or a row whose text is gone fails the target.
    * - Result
      - Rows
    * - killed by the unit test named in the table
-     - 28
-   * - proved equivalent at the unit's ports
-     - 1 (M16, ``make mutants-equiv``)
-   * - waived
+     - 29
+   * - proved equivalent
      - 0
+   * - waived
+     - 1 (M16)
 
-Four rows survived the first run. M03, M10 and M23 are now killed by checks
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Kind
+     - Result
+   * - M01
+     - ``slp_port_dec``
+     - control
+     - killed by ``unit-port``
+   * - M02
+     - ``slp_avc_dec_req``
+     - control
+     - killed by ``unit-avc``
+   * - M03
+     - ``slp_avc_enc``
+     - control
+     - killed by ``unit-avc``
+   * - M04
+     - ``slp_job_seq``
+     - control
+     - killed by ``unit-job``
+   * - M05
+     - ``slp_hevc_enc``
+     - control
+     - killed by ``unit-hevc``
+   * - M06
+     - ``slp_axi_wr_rec``
+     - control
+     - killed by ``unit-axi``
+   * - M07
+     - ``slp_hevc_enc_emit``
+     - control
+     - killed by ``unit-hevc``
+   * - M08
+     - ``slp_job``
+     - control
+     - killed by ``unit-job``
+   * - M09
+     - ``slp_hevc_dec_form``
+     - control
+     - killed by ``unit-hevc``
+   * - M10
+     - ``slp_axi_wr_rec``
+     - control
+     - killed by ``unit-axi``
+   * - M11
+     - ``slp_axi_wr_rec``
+     - control
+     - killed by ``unit-axi``
+   * - M12
+     - ``slp_axi_report``
+     - control
+     - killed by ``unit-axi``
+   * - M13
+     - ``slp_arith_enc``
+     - control
+     - killed by ``unit-arith``
+   * - M14
+     - ``slp_hevc_dec_rec``
+     - control
+     - killed by ``unit-hevc``
+   * - M16
+     - ``slp_hevc_dec_req``
+     - data
+     - waived
+   * - M17
+     - ``slp_nbr``
+     - data
+     - killed by ``unit-nbr``
+   * - M18
+     - ``slp_hevc_enc_emit``
+     - data
+     - killed by ``unit-hevc``
+   * - M19
+     - ``slp_axi_wr_cmpl``
+     - data
+     - killed by ``unit-axi``
+   * - M20
+     - ``slp_hevc_enc_prep``
+     - data
+     - killed by ``unit-hevc``
+   * - M21
+     - ``slp_avc_dec``
+     - data
+     - killed by ``unit-avc``
+   * - M22
+     - ``slp_axi_wr_issue``
+     - data
+     - killed by ``unit-axi``
+   * - M23
+     - ``slp_axi``
+     - data
+     - killed by ``unit-axi``
+   * - M24
+     - ``slp_axi_wr_rec``
+     - data
+     - killed by ``unit-axi``
+   * - M25
+     - ``slp_axi``
+     - data
+     - killed by ``unit-axi``
+   * - M26
+     - ``slp_arith_dec``
+     - data
+     - killed by ``unit-arith``
+   * - M27
+     - ``slp_hevc_dec_req``
+     - data
+     - killed by ``unit-hevc``
+   * - M28
+     - ``slp_avc_dec``
+     - data
+     - killed by ``unit-avc``
+   * - M29
+     - ``slp_hevc_dec_rec``
+     - data
+     - killed by ``unit-hevc``
+   * - M30
+     - ``slp_axi_rd``
+     - data
+     - killed by ``unit-axi``
+   * - M31
+     - ``slp_port_front``
+     - control
+     - killed by ``unit-port``
+
+Survivors
+---------
+
+Four rows survived the first run. M03, M10 and M23 are killed by checks
 added to the H.264 and AXI unit tests: a walk must not offer a bin request
 while ``abort_i`` is high, a record command must be taken in the first cycle
 after a drain, and the AW arbiter must alternate between streams that both
-wait. M16 resets a flag that is read only in the last-position phase, which
-every block reaches through a block start that clears it. The proof in
-``dv/mutants/equiv/M16`` applies the row to a copy and shows with eqy that
-``slp_hevc_dec_req`` keeps its ports, the loop that carries the argument
-being proved from reset with the PDR engine (about nine minutes).
+wait. M05 survived once the H.265 encoder walk stopped emptying its record
+packet after an abort, and is killed again by a check that the walk is never
+idle while a block is under way.
+
+M16 sets ``ky_term_q`` at reset instead of clearing it. The flag is read only
+in the last-position phase, and every block enters that phase through a
+block start that clears it, as does a flush, so no test can see the fault.
+It was proved equivalent with eqy on the earlier request walk. The walk was
+then restructured into registered candidate states and a late pick, and the
+proof no longer passes. Its loop (``seq_q``, the candidates, the pick and the
+request formed from it) is left unmatched, but nets of the loop that stay
+matched become free cut points, for example the ports of
+``slp_hevc_dec_form`` (``seq_i``, ``res_reset_i``, ``want_o``), ``hold_q``
+and ``hold_reset_q``. A cut point ``hold_reset_q`` can then move the walk into
+a new block without clearing the flag, which the design never does, and eqy
+finds the partition of ``bin_req_valid_o`` unequal (an earlier run also
+reported 48 bits of ``desc_q``). Leaving every net of ``slp_hevc_dec_req``
+unmatched, so that the module is one partition, avoids the cut points, but
+that proof did not end within 25 minutes. M16 is therefore waived, and
+``make mutants-equiv`` fails until its proof is reworked.
+
+The proof was last run on 2026-12-20 against the current request walk. It
+reported the partition of ``bin_req_valid_o`` unequal after two minutes and
+was stopped after five, with 330 partitions proved.
+
+Removed rows and later draws
+----------------------------
 
 M15 left the table when its line went away, because the encoder record
-stream now passes the packet gate of ``slp_job``. M05 survived once the
-H.265 encoder walk stopped emptying its record packet after an abort, and is
-killed again by a check that the walk is never idle while a block is under
-way.
+stream now passes the packet gate of ``slp_job``.
+
+The refactoring of the RTL into a shared core, a shared syntax port front
+end, a shared write burst issuer and split files left the text of every
+other row in place, so no further row was removed. The rows of M02, M09 and
+M12 were updated when their lines moved into ``slp_avc_dec_req``,
+``slp_hevc_dec_form`` and ``slp_axi_report``. The owed-beat reset of M22 moved with
+the burst issuer into ``slp_axi_wr_issue``, and its row now names that file.
+Every row's line number was brought up to date. This matters for M04 and
+M22, whose text also appears elsewhere in their old files, where the nearest
+match would have been a different statement (a reset branch).
+
+M31 was drawn to bring the table back to thirty rows, with the seed text
+``slipway-cabac mutants, second draw``::
+
+   dv/mutants/draw.py "slipway-cabac mutants, second draw" 30 dv/mutants/mutants.tsv
+
+The script adds rows of each kind until half of the total stand as control
+and half as data. With fourteen control rows and fifteen data rows standing,
+it drew one control line.

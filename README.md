@@ -86,7 +86,7 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 | RTL lines and branches covered | 90 % | 99.3 % and 98.3 % | `make coverage` |
 | cover properties of the RTL and covergroup bins reached | every one, or listed with its reason | 10 of 10 properties, 785 of 789 bins (4 listed) | `make coverage` |
 | read and write bursts in flight at most | exactly 8 | 8 and 8 in both builds | `make top` (tests `bursts_rd`, `bursts_wr`) |
-| mutants killed or proved equivalent | 30, at most 2 waived | 28 killed, 1 proved, 0 waived (M15's line is gone) | `make mutants` |
+| mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 0 proved, 1 waived (M16) | `make mutants` |
 
 In the campaign the unflagged slices wrote only in-range coefficients, and
 the error codes equal the reference model's for every slice. The flagged

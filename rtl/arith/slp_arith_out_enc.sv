@@ -29,6 +29,8 @@ module slp_arith_out_enc
   `include "slp_assert.svh"
 
   localparam int unsigned SeqN = 2 * SymN;
+  localparam int unsigned WordW = $clog2(PackW);
+  localparam int unsigned RunHighW = RunW - WordW;
   localparam logic [RunW-1:0] RunMax = '1;
 
   // item held for packing
@@ -137,12 +139,39 @@ module slp_arith_out_enc
   logic suppress;
   logic align_phase;
   logic emit;
+  logic run_past_word;
+  logic [RunHighW-1:0] run_high;
+  logic [RunHighW-1:0] run_high_up;
+  logic [RunHighW-1:0] run_high_down;
+  logic [WordW:0] run_low_sum;
+  logic [RunW-1:0] run_less_word;
+  logic [RunW-1:0] run_plus_len;
   logic [RunW-1:0] run_d;
 
   assign align_phase = align_first_q && !aligned_q;
+
+  // run counter in whole words and the bits below a word
+  // The word count steps by one at most, so its increment and decrement are written as
+  // prefix terms of the register alone. As adders they were shared with the low sum and
+  // put a 35-bit ripple chain behind the symbol decode.
+  assign run_high = run_q[RunW-1:WordW];
+  for (genvar i = 0; i < RunHighW; i++) begin : g_run_high
+    if (i == 0) begin : g_first
+      assign run_high_up[i]   = !run_high[i];
+      assign run_high_down[i] = !run_high[i];
+    end else begin : g_rest
+      assign run_high_up[i]   = run_high[i] ^ (&run_high[i-1:0]);
+      assign run_high_down[i] = run_high[i] ^ !(|run_high[i-1:0]);
+    end
+  end
+
+  assign run_past_word = (|run_q[RunW-1:WordW+1]) || (run_q[WordW] && (|run_q[WordW-1:0]));
+  assign run_less_word = {run_high_down, run_q[WordW-1:0]};
+  assign run_low_sum = (WordW + 1)'(run_q[WordW-1:0]) + (WordW + 1)'(seq_len_q);
+  assign run_plus_len = {run_low_sum[WordW] ? run_high_up : run_high, run_low_sum[WordW-1:0]};
   assign chunk = any && !align_phase &&
-      ((run_q > RunW'(PackW)) || (7'(run_q) + 7'(tail) + 7'(lit_len_q) > 7'(PackW)));
-  assign run_take = any ? ((run_q > RunW'(PackW)) ? 7'(PackW) : 7'(run_q)) : 7'd0;
+      (run_past_word || (7'(run_q) + 7'(tail) + 7'(lit_len_q) > 7'(PackW)));
+  assign run_take = any ? (run_past_word ? 7'(PackW) : 7'(run_q)) : 7'd0;
 
   always_comb begin
     // the run is the first resolved value followed by its inverse
@@ -181,14 +210,15 @@ module slp_arith_out_enc
   assign in_ready_o = !item_valid_q || done;
 
   always_comb begin
+    // a chunk takes a whole word or the whole run, so the subtract is by a constant
     if (chunk) begin
-      run_d = run_q - RunW'(run_take);
+      run_d = run_past_word ? run_less_word : '0;
     end else if (reinit_q) begin
       run_d = '0;
     end else if (any) begin
       run_d = RunW'(seq_len_q - tail);
     end else begin
-      run_d = run_q + RunW'(seq_len_q);
+      run_d = run_plus_len;
     end
   end
 

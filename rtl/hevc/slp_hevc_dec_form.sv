@@ -4,6 +4,7 @@ module slp_hevc_dec_form
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic active_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // the registered state chooses the rem group source, the resolved state the request,
     // and the request reads only some of the resets and of the decoded state
@@ -402,6 +403,6 @@ module slp_hevc_dec_form
 
   `SLP_ASSERT(
       regular_has_distinct_next,
-      want_o && req_o.kind == BinRegular |-> req_o.next[0][1] != NextIndex || req_o.ctx_b[1] != req_o.ctx_a[0])
+      active_i && want_o && req_o.kind == BinRegular |-> req_o.next[0][1] != NextIndex || req_o.ctx_b[1] != req_o.ctx_a[0])
 
 endmodule

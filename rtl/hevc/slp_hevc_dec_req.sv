@@ -494,29 +494,49 @@ module slp_hevc_dec_req
   end
   assign want_ok = want && ctx_ok;
 
-  slp_hevc_dec_form u_form (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .seq_i          (seq_q),
-      .res_i          (res),
-      .res_reset_i    (res_reset),
-      .ctx_i          (ctx),
-      .rs_i           (rs_i),
-      .ksig_i         (ksig),
-      .kgt1_any_i     (kgt1_any),
-      .kgt1_any_q_i   (kgt1_any_q),
-      .krem_valid_i   (krem_valid_q),
-      .krem_ones_i    (krem_ones_q),
-      .pending_sig_i  (pending_sig),
-      .pending_gt1_i  (pending_gt1),
-      .newest_dc_var_i(newest_dc_var),
-      .out_i          (out_q),
-      .want_o         (want),
-      .req_o          (req),
-      .nx_o           (nx),
-      .iss_reset_o    (iss_reset),
-      .desc_o         (desc)
-  );
+  // A request is formed for every candidate and the pick selects among finished
+  // requests, so that the contexts reach the engine without the formation after the pick.
+  slp_hevc_ctx_t [Cands-1:0] form_ctx;
+  logic [Cands-1:0] form_want;
+  slp_bin_req_t [Cands-1:0] form_req;
+  slp_hevc_seq_t [Cands-1:0] form_nx;
+  slp_hevc_kreset_t [Cands-1:0] form_reset;
+  slp_hevc_desc_t [Cands-1:0] form_desc;
+
+  assign form_ctx = {cand_ctx[PickPre], cand_ctx[PickB], cand_ctx[PickA], cand_ctx[PickPre]};
+
+  for (genvar c = 0; c < Cands; c++) begin : g_form
+    slp_hevc_dec_form u_form (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .active_i       (pick == pick_e'(c)),
+        .seq_i          (seq_q),
+        .res_i          (cand[c]),
+        .res_reset_i    (cand_reset[c]),
+        .ctx_i          (form_ctx[c]),
+        .rs_i           (rs_i),
+        .ksig_i         (ksig),
+        .kgt1_any_i     (kgt1_any),
+        .kgt1_any_q_i   (kgt1_any_q),
+        .krem_valid_i   (krem_valid_q),
+        .krem_ones_i    (krem_ones_q),
+        .pending_sig_i  (pending_sig),
+        .pending_gt1_i  (pending_gt1),
+        .newest_dc_var_i(newest_dc_var),
+        .out_i          (out_q),
+        .want_o         (form_want[c]),
+        .req_o          (form_req[c]),
+        .nx_o           (form_nx[c]),
+        .iss_reset_o    (form_reset[c]),
+        .desc_o         (form_desc[c])
+    );
+  end
+
+  assign want = form_want[pick];
+  assign req = form_req[pick];
+  assign nx = form_nx[pick];
+  assign iss_reset = form_reset[pick];
+  assign desc = form_desc[pick];
 
   // each outstanding result may close one sub-block of at most three beats
   assign can_go = !halt_i && (out_fresh <= 2'd1) &&

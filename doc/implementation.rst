@@ -232,11 +232,10 @@ leave out the probes that reach into the RTL hierarchy.
 Results
 -------
 
-The synthesis and layout figures below were measured on the RTL of commit
-1ce3d14 with the constraints and scripts described here, and the gate-level
-simulation on commit 6d19d63. The setup figures of the H.265 walks and the
-watchdog, in the ``context_stage`` row of the named paths and in the table
-after it, were measured on commit efc2524.
+The synthesis figures below were measured on the RTL of commit a3ba4c0, the
+layout figures on commit 1ce3d14, with the constraints and scripts described
+here, and the gate-level simulation on commit 6d19d63. The table of the H.265
+walks and the watchdog gives the figures of commits 1ce3d14 and efc2524.
 
 Synthesis of the builds (``make synth``):
 
@@ -248,28 +247,28 @@ Synthesis of the builds (``make synth``):
      - ``slp_cabac_enc``
      - Target
    * - cells
-     - 213,114
-     - 178,802
+     - 188,661
+     - 142,300
      -
    * - registers
-     - 45,621
-     - 43,625
+     - 39,632
+     - 32,601
      -
    * - cell area
-     - 31,084.6 um2
-     - 27,301.2 um2
+     - 28,793.0 um2
+     - 22,668.8 um2
      -
    * - slack by the layout estimate
-     - +9 ps
-     - +56 ps
+     - +17 ps
+     - +43 ps
      - 0 ps or more at 3,000 ps
    * - worst slack, ideal clocks (``wns.rpt``)
-     - -259.6 ps
-     - -252.2 ps
+     - -35.9 ps
+     - +63.3 ps
      - 0 ps or more
    * - total negative slack, ideal clocks (``tns.rpt``)
-     - -24,654.8 ps
-     - -18,999.5 ps
+     - -230.1 ps
+     - 0 ps
      - 0 ps
    * - macros
      - one ``fakeram7_256x32`` in ``u_nbr``
@@ -290,29 +289,28 @@ Named paths of the decoder (``make synth``), by ideal clocks:
      - Slack
      - Cells
    * - ``decision_loop``, ``two_bin_decision``
-     - ``u_arith.range_q[7]`` to ``u_arith.offset_q[0]``
-     - +274.2 ps
-     - 52
+     - ``u_arith.range_q[7]`` to ``u_arith.offset_q[3]``
+     - +258.4 ps
+     - 53
    * - ``context_read``
-     - ``u_ctx.u_active.states_q[2528]`` to ``u_arith.u_ctx/a_row_q[67]``
-     - +1,734.0 ps
-     - 24
+     - ``u_ctx.u_active.states_q[847]`` to ``u_arith.u_ctx/a_row_q[49]``
+     - +1,538.9 ps
+     - 25
    * - ``context_stage``
-     - ``u_hevc.u_req.seq_q[93]`` to ``u_arith.u_ctx/a_row_q[30]``
-     - -89.7 ps
-     - 45
+     - ``u_avc.u_desc.rd_ptr_q[1]`` to ``u_arith.u_ctx/a_row_q[45]``
+     - -35.9 ps
+     - 52
    * - ``bypass_commit``
-     - ``u_arith.used_q[4]`` to ``u_arith.u_ctx/a_row_q[67]``
-     - +84.4 ps
-     - 54
+     - ``u_arith.used_q[3]`` to ``u_arith.u_ctx/a_row_q[45]``
+     - +100.6 ps
+     - 50
 
-The two-bin decision loop meets the clock. The worst path of the decoder ends
-in the context stage and starts at the phase register of the H.265 request
-walk: the phase chooses the walk's candidate states, whose contexts go
-through the port into the bank read. Of the 90 failing endpoints, 51 context
-stage registers have their worst path from that phase register, and 39 from
-the engine's result register (at most -74.7 ps, into ``b_next_q`` and
-``b_lps_q``). The bank read alone leaves 1.5 ns.
+The two-bin decision loop meets the clock. The 11 failing endpoints are bits
+of the context stage's row register ``a_row_q``, and every one has its worst
+path from the H.264 walk's descriptor read pointer, through that walk's
+request, the port, the bank read and the row lookup. Of the endpoints whose
+worst path starts in the H.265 request walk, the worst has +79.9 ps. The bank
+read alone leaves 1.5 ns.
 
 Setup paths of the H.265 walks and the watchdog (``make synth``), worst slack
 with ideal clocks, before (commit 1ce3d14) and after (commit efc2524):
@@ -351,12 +349,50 @@ with ideal clocks, before (commit 1ce3d14) and after (commit efc2524):
      - +56 ps
      - +32 ps
 
-The targets are those of the synthesis table above. The worst path of the
-encoder runs inside its arithmetic coder, from ``u_arith.u_out.run_q[4]`` to
-``u_arith.u_out.run_q[34]``. The encoder emit stage builds, binarizes and
+The targets are those of the synthesis table above. The encoder emit stage builds, binarizes and
 inserts its bypass strings in three stages, and the watchdog sums its budget
 in three steps of adders no wider than 33 bits. The worst path into
 ``u_core`` of the decoder is in ``u_err`` too, with +92.7 ps.
+
+Setup paths of the context stage and of the encoder's output stage
+(``make synth``), with ideal clocks, before (commit aa90e42) and after
+(commit a3ba4c0):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before
+     - After
+   * - decoder, endpoints whose worst path starts in the H.265 request walk
+     - -89.7 ps, 51 failing
+     - +79.9 ps, none failing
+   * - decoder, endpoints whose worst path starts at the engine's result
+       register
+     - -74.7 ps, 39 failing
+     - none among the 200 worst endpoints (down to +216.5 ps)
+   * - decoder, endpoints whose worst path starts in the H.264 walk
+     - not reported, behind worse paths from the H.265 walk
+     - -35.9 ps, 11 failing
+   * - encoder, outstanding-run counter ``u_arith.u_out.run_q``
+     - -46.5 ps
+     - none among the 200 worst endpoints (down to +471.7 ps)
+   * - decoder build, worst slack / total negative slack
+     - -89.7 ps / -2,782.6 ps
+     - -35.9 ps / -230.1 ps
+   * - decoder build, slack by the layout estimate
+     - +8 ps
+     - +17 ps
+   * - encoder build, worst slack / total negative slack
+     - -46.5 ps / -46.5 ps
+     - +63.3 ps / 0 ps
+   * - encoder build, slack by the layout estimate
+     - +32 ps
+     - +43 ps
+
+The H.265 request side forms a request for each of its four candidates and
+the result picks among finished requests. The encoder's run counter keeps
+whole 64-bit words apart from the bits below a word.
 
 Layout of the units (``make pnr``). Every unit had every signal net routed
 and no violation in the router's DRC report. Cells are those of the routed

@@ -192,12 +192,14 @@ Encoder output
 --------------
 
 The output stage keeps the outstanding count, 35 bits wide (the largest
-capacity of a descriptor in bits). A resolved symbol puts out its value and
-then its inverse once for each outstanding step before it (the standards'
-PutBit). The first resolved bit of the job and after each re-initialization
-is suppressed. One
-``slp_pack_t`` word carries a request's resolved bits with the run it
-resolves. A word is sent only when it holds bits or flags.
+capacity of a descriptor in bits). The count is split into whole 64-bit words
+and the bits below a word. A request moves the word count by at most one, and
+the next count then needs no adder wider than 7 bits. A resolved symbol puts
+out its value and then its inverse once for each outstanding step before it
+(the standards' PutBit). The first resolved bit of the job and after each
+re-initialization is suppressed. One ``slp_pack_t`` word carries a request's
+resolved bits with the run it resolves. A word is sent only when it holds bits
+or flags.
 
 .. list-table::
    :header-rows: 1

@@ -71,10 +71,11 @@ queued block starts in any candidate that leaves the walk idle, with the
 contexts of its first request registered when its residual request was
 taken. ``slp_hevc_dec_ctx`` gives the context indices of three candidates in
 parallel, with the equalities that choose ``NextSame`` over ``NextIndex``.
-The result then only picks a candidate and its contexts, and
-``slp_hevc_dec_form`` forms the request from the picked state and the counts
-that the results have shown. The fourth candidate is a bypass phase and needs
-no contexts.
+One ``slp_hevc_dec_form`` per candidate forms its request from the candidate
+state, its contexts and the counts that the results have shown, and the
+result then only picks one of the four requests. The fourth candidate is a
+bypass phase and needs no contexts, so its request is formed with the
+contexts of the first.
 
 The significance and coded_sub_block_flag contexts come from sub-block
 tables: for one sub-block, the sixteen sig_coeff_flag contexts, whether each

@@ -225,7 +225,8 @@ return an ``slp_result``.
        ``CTRL.ABORT`` while it waits for its begin (``ErrHostAbort``, the
        default), a read error or invalid tables
    * - ``reset()``
-     - nothing, because a reset of the engine leaves saved sets in memory
+     - forgets the saved sets of both directions; a reset of the engine
+       leaves them in memory, so it has no counterpart there
    * - ``keep_trace``
      - when set, results carry every bin in ``bin_trace``
 
@@ -265,8 +266,6 @@ address.
      - memory content of both directions that a host wrote itself
    * - ``read_set(encoder, addr)``, ``set_byte(encoder, addr)``
      - a set as a restoring job would read it, and one stored byte
-   * - ``clear_sets()``
-     - forgets the memory of both directions
 
 .. list-table:: ``slp_result`` fields
    :header-rows: 1

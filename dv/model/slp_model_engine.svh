@@ -5,15 +5,8 @@ class slp_model;
   byte unsigned enc_sets[longint unsigned];
   byte unsigned dec_sets[longint unsigned];
 
-  function new();
-    reset();
-  endfunction
-
-  // a reset of the engine leaves saved sets in memory
+  // forgets every saved set, unlike a reset of the engine
   function void reset();
-  endfunction
-
-  function void clear_sets();
     enc_sets.delete();
     dec_sets.delete();
   endfunction

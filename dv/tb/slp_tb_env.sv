@@ -165,7 +165,7 @@ module slp_tb_env
       return ((bytes + BeatBytes - 1) / BeatBytes) * BeatBytes;
     endfunction
 
-    // the host's view after a reset of the engine: empty rings, no tables
+    // the host's view after a reset of the engine: empty rings, no tables, saved sets kept
     function void forget_jobs();
       jobs.delete();
       ctx_expect.delete();
@@ -174,7 +174,6 @@ module slp_tb_env
       submitted = 0;
       completed = 0;
       enabled   = 0;
-      model.reset();
       tb_top.u_syn.forget();
       tb_top.u_mem.clear_faults();
     endfunction

@@ -391,12 +391,13 @@ bytes.
        set's address
      - V4
 
-In the measured run the parser sends each snapshot only after every earlier
-request has been answered and the port has been quiet for 16 cycles, so the
-stream is free and no earlier work is mixed in. The hold is counted from the
-cycle after the snapshot's acceptance, when it reaches the head of the
-port's queue at the earliest, to its response, and must not exceed the
-specification's 36 cycles.
+In the measured run the parser sends every request as soon as the port
+takes it, as a parser that takes the wavefront set right after the last
+block of the second CTU would. The hold of a snapshot is counted from the
+later of the previous request's response and the cycle after the
+snapshot's acceptance to its own response, so it includes any wait for
+earlier bins to be committed. It must not exceed the specification's 36
+cycles for a snapshot that finds the buffer free.
 For two snapshots at one point the count runs to the second response and is
 printed only, because the specification gives an approximate figure. The
 start of each job is printed as the cycles from the response that ended the

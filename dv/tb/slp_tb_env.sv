@@ -265,7 +265,6 @@ module slp_tb_env
         item.rsp = (job.model_result != null && i < job.model_result.rsp.size()) ? job.model_result.rsp[i] : '0;
         item.job_tag = job.tag();
         item.index = i;
-        item.settle = job.settle_at.exists(i) ? job.settle_at[i] : 0;
         if (job.expect_not_run) item.mode = RspMustAbort;
         else if (job.check_mode == JobExact) item.mode = RspExact;
         else item.mode = RspLenient;

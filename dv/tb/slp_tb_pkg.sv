@@ -128,7 +128,6 @@ package slp_tb_pkg;
     slp_rsp_check_e mode;
     int unsigned job_tag;
     int unsigned index;
-    int unsigned settle;
   } slp_syn_item_t;
 
   // how a job's completion is checked
@@ -200,9 +199,6 @@ package slp_tb_pkg;
     slp_desc_t desc;
     bit placed;
     bit end_at_4k;
-
-    // idle cycles, after every earlier response, before the request of that index is sent
-    int unsigned settle_at[int unsigned];
 
     // outcome
     int unsigned slot;

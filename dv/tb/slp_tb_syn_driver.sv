@@ -16,7 +16,6 @@ module slp_tb_syn_driver
   slp_syn_item_t wait_q[$];
   slp_syn_item_t current;
   int unsigned gap = 0;
-  int unsigned quiet = 0;
   slp_rng rng = new(64'h5E7);
 
   // job state of the lenient check: after an abort or an end, only aborts follow
@@ -164,8 +163,7 @@ module slp_tb_syn_driver
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       req_valid_o <= 0;
-      gap   = 0;
-      quiet = 0;
+      gap = 0;
     end else begin
       if (req_valid_o && req_ready_i) begin
         wait_q.push_back(current);
@@ -184,15 +182,10 @@ module slp_tb_syn_driver
         if (gap != 0) begin
           gap--;
           req_valid_o <= 0;
-        end else if (send_q.size() != 0 && send_q[0].settle != 0 &&
-                     (wait_q.size() != 0 || quiet < send_q[0].settle)) begin
-          quiet = (wait_q.size() != 0) ? 0 : quiet + 1;
-          req_valid_o <= 0;
         end else if (send_q.size() != 0) begin
           current = send_q.pop_front();
           req_o <= current.req;
           req_valid_o <= 1;
-          quiet = 0;
         end else begin
           req_valid_o <= 0;
         end

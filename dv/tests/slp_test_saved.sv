@@ -214,9 +214,10 @@ module slp_test_saved;
         tb_top.u_syn.answer_at.exists(key(job, index));
   endfunction
 
-  // Port hold of each snapshot: from the later of the cycle after its acceptance, when it
-  // reaches the head of the port's queue at the earliest, and the previous response, to its
-  // own response. A pair of snapshots at one point counts to the second response.
+  // Port hold of each snapshot, as a parser that sends it right after the request before it
+  // sees it: from the later of the previous response and the cycle after the snapshot's
+  // acceptance, to its own response. A pair of snapshots at one point counts to the second
+  // response.
   task automatic report_holds(slp_piece pieces[$], bit check_limit);
     slp_tb_job job;
     slp_job script;
@@ -321,13 +322,9 @@ module slp_test_saved;
              ));
   endtask
 
-  // With settle, each snapshot waits until every earlier request is answered and the
-  // engine has been quiet for a while, so that its hold is not mixed with earlier work.
-  task automatic run_picture(slp_piece pieces[$], bit settle = 0);
-    slp_job script;
+  task automatic run_picture(slp_piece pieces[$]);
     foreach (pieces[p]) begin
-      script = pieces[p].script;
-      pieces[p].job = job_of(script);
+      pieces[p].job = job_of(pieces[p].script);
       check(pieces[p].job.check_mode == JobExact, $sformatf(
             "test construction: picture job %0d is not exact in the model (%s)",
             p,
@@ -335,10 +332,6 @@ module slp_test_saved;
                 pieces[p].job.model_result.err
             )
             ));
-      if (settle)
-        foreach (script.items[i])
-        if (script.items[i].req.op == SynSnapshot && script.items[i-1].req.op != SynSnapshot)
-          pieces[p].job.settle_at[i] = 16;
       submit(pieces[p].job);
     end
   endtask
@@ -360,7 +353,7 @@ module slp_test_saved;
     mem_fixed_latency(100);
     syn_cfg = '{0, 1, 100};
     test_picture(pieces, 30);
-    run_picture(pieces, 1);
+    run_picture(pieces);
     baseline = job_of(plain(gen().hevc_job()));
     submit(baseline);
     tb_top.u_env.finish_all();

@@ -225,8 +225,8 @@ return an ``slp_result``.
        ``CTRL.ABORT`` while it waits for its begin (``ErrHostAbort``, the
        default), a read error or invalid tables
    * - ``reset()``
-     - forgets the saved sets of both directions; a reset of the engine
-       leaves them in memory, so it has no counterpart there
+     - forgets the saved sets of both directions (a reset of the engine
+       leaves sets in memory and has no counterpart in the model)
    * - ``keep_trace``
      - when set, results carry every bin in ``bin_trace``
 
@@ -241,20 +241,19 @@ The model holds a sparse byte memory of saved sets for each direction
 (``enc_sets`` and ``dec_sets``). The testbench runs a script through the
 encoder for its bytes and then through the decoder, and with one memory a
 job that overwrites the set it starts from would find its own set at the
-second run. A job with ``init_saved``
-starts from the 512 bytes at ``init_addr`` with bit 7 dropped, and bytes
-never written read as 0. Every snapshot of a kind that the job enables is
-recorded with its address and the whole bank, and written to memory in
-request order when the job ends, also when an error ends the job after the
-snapshot. A job therefore sees every set of the jobs before it, which is
-what the engine's ordering of saved-set reads behind pending writes
-guarantees. A snapshot of a kind that the job does not enable is
-``ErrSnapshotInvalid`` of the request. A ``TermEndOfSlice`` request with
-``save_end`` whose bin is 1 takes a ``SnapDep`` snapshot before the trailing
-check, so a trailing error keeps the set. ``save_end`` on any other
-terminate is ignored. The descriptor checks include the 512-byte alignment
-of the init address when ``init_saved`` is set and of each enabled save
-address.
+second run. A job with ``init_saved`` starts from the 512 bytes at
+``init_addr`` with bit 7 dropped, and bytes never written read as 0. Every
+snapshot of a kind that the job enables is recorded with its address and the
+whole bank, and written to memory in request order when the job ends, also
+when an error ends the job after the snapshot. A job therefore sees every
+set of the jobs before it, which is what the engine's ordering of saved-set
+reads behind pending writes guarantees. A snapshot of a kind that the job
+does not enable is ``ErrSnapshotInvalid`` of the request. A
+``TermEndOfSlice`` request with ``save_end`` whose bin is 1 takes a
+``SnapDep`` snapshot before the trailing check, so a trailing error keeps
+the set. ``save_end`` on any other terminate is ignored. The descriptor
+checks include the 512-byte alignment of the init address when
+``init_saved`` is set and of each enabled save address.
 
 .. list-table::
    :header-rows: 1
@@ -303,12 +302,14 @@ address.
      - every bin as ``slp_bin_t`` (kind, context, value)
 
 ``stats()`` and ``cmpl(tag)`` pack the counts as ``slp_job_stats_t`` and as
-the completion record without the cycle count. ``saved_write_error(kind)``
-applies an error response to a set of that kind, which the model cannot
-see: the flag of the kind is cleared, and the code becomes ``ErrAxiWrite``
-unless the job already failed. ``saved_by_addr(last)`` gives the last set
-written to each address, which memory holds after the job. Terminate bins and blocks
+the completion record without the cycle count. Terminate bins and blocks
 saturate at 65535 there, while the result fields keep the full counts.
+
+``saved_write_error(kind)`` applies an error response to a set of that kind,
+which the model cannot see: the flag of the kind is cleared, and the code
+becomes ``ErrAxiWrite`` unless the job already failed.
+``saved_by_addr(last)`` gives the last set written to each address, which
+memory holds after the job.
 
 Responses
 ~~~~~~~~~

@@ -419,8 +419,8 @@ constructor, so a seed gives the same jobs in every simulator.
        residual blocks of every size and component, I_PCM and pcm_flag
        paths with raw bytes, snapshots and end_of_slice_flag bins; each
        snapshot enables its kind in the descriptor and leaves the address
-       to the host, and a job that enables ``SnapDep`` may set
-       ``save_end`` on its final ``TermEndOfSlice``
+       to the host, and a job that enables ``SnapDep`` sets ``save_end`` on
+       its final terminate
    * - ``hevc_throughput_job(blocks, tag, sign_hiding)``
      - the throughput workload: H.265 16x16 and 32x32 luma blocks at QP 22
    * - ``corner_last_final(log2_size, c_idx, scan_idx, sign_hiding)``

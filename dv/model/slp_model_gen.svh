@@ -171,14 +171,15 @@ class slp_gen;
 
   // the job ends at an end_of_slice_flag of 1, or at a terminate that must end it
   function void end_job(slp_job job);
-    if (chance(must_end_percent)) job.add_terminate(TermMustEnd, 1);
-    else job.add_terminate(TermEndOfSlice, 1, job.save_dep && chance(50));
+    job.add_terminate(chance(must_end_percent) ? TermMustEnd : TermEndOfSlice, 1, job.save_dep);
   endfunction
 
-  // a snapshot of either kind enabled in the descriptor, at an address the host picks
+  // A snapshot of either kind, enabled in the descriptor at an address that the host picks.
+  // The kind follows from the script's length rather than a draw, so that the scripts of a
+  // seed keep their other values.
   function void snapshot(slp_job job);
     slp_snap_e kind;
-    kind = chance(50) ? SnapWpp : SnapDep;
+    kind = (job.items.size() % 2 == 0) ? SnapWpp : SnapDep;
     if (kind == SnapWpp) job.save_wpp = 1;
     else job.save_dep = 1;
     job.add_snapshot(kind);

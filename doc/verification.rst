@@ -35,8 +35,9 @@ limit (``+CYCLES``, 4,000,000 by default) ends a hung test with a failure.
        the 4 KB boundary, WLAST, full strobes outside slice-byte writes,
        valid and payload held until ready, eight reads and eight writes
        outstanding at most, that every written byte lies in a buffer that
-       the current test allows, and that no ID 1 read overlaps a saved-set
-       write (ID 11) that lacks its B response.
+       the current test allows, and that no saved-set read (ID 1 outside
+       the table image) is issued while a saved-set write (ID 11) lacks its
+       B response.
    * - ``slp_tb_apb_host``
      - APB4 requester with ``read`` and ``write`` tasks. It checks the setup
        and access phases, known ``prdata`` and ``pslverr``, and no wait

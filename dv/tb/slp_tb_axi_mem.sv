@@ -161,6 +161,14 @@ module slp_tb_axi_mem
     foreach (hold_b[i]) hold_b[i] = 0;
   endfunction
 
+  function automatic bit in_table(longint unsigned addr);
+    return addr >= TableAddr && addr < TableAddr + slp_model_pkg::table_image_bytes();
+  endfunction
+
+  function automatic longint unsigned read_end(longint unsigned addr, logic [7:0] len);
+    return (addr & ~longint'(BeatBytes - 1)) + (longint'(len) + 1) * BeatBytes - 1;
+  endfunction
+
   // W beats of a saved-set burst are buffered here but the burst is not complete
   function automatic bit set_burst_partial();
     return aw_q.size() != 0 && aw_q[0].id == IdSnapWr && w_q.size() != 0
@@ -330,18 +338,22 @@ module slp_tb_axi_mem
     end else begin
       if (arvalid_i && arready_o) begin
         check_burst("read", arid_i, araddr_i, arlen_i, arsize_i, arburst_i);
-        if (arid_i == IdTable) begin
+        // a saved-set read waits for the B response of every saved-set write
+        if (arid_i == IdTable && !in_table(araddr_i)) begin
           set_reads_checked++;
           foreach (open_sets[i])
-          if (araddr_i <= open_sets[i].high &&
-              (araddr_i & ~longint'(BeatBytes - 1)) + (longint'(arlen_i) + 1) * BeatBytes - 1 >=
-              open_sets[i].low)
+          if (araddr_i <= open_sets[i].high && read_end(araddr_i, arlen_i) >= open_sets[i].low)
             fail($sformatf(
-                 "axi read id %0d addr %h len %0d overlaps the saved-set write at %h, which has no B response",
+                 "axi read id %0d addr %h overlaps the saved-set write at %h, which has no B response",
                  arid_i,
                  araddr_i,
-                 arlen_i + 1,
                  open_sets[i].low
+                 ));
+          if (open_sets.size() != 0)
+            fail($sformatf(
+                 "axi saved-set read at %h issued while %0d saved-set bursts lack their B response",
+                 araddr_i,
+                 open_sets.size()
                  ));
         end
         burst.id = arid_i;

@@ -298,7 +298,7 @@ module tb_top;
     $display(
         "checked: %0d jobs completed, %0d responses, context banks of %0d jobs after %0d blocks, %0d context reads",
         u_env.completed, u_syn.answered, ctx_jobs_checked, ctx_blocks_checked, ctx_reads_checked);
-    $display("checked: %0d saved sets, %0d saved-set write bursts, %0d initialization reads",
+    $display("checked: %0d saved sets, %0d saved-set write bursts, %0d saved-set reads",
              u_env.sets_checked, u_mem.set_write_bursts, u_mem.set_reads_checked);
     if (errors == 0) begin
       $display("PASS %s", test_name);

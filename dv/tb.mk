@@ -24,8 +24,8 @@ TB_FILES := \
 	dv/tests/slp_test_reset.sv \
 	dv/tests/slp_test_perf.sv \
 	dv/tests/slp_test_enc.sv \
-	dv/tests/slp_test_perf_avc.sv \
 	dv/tests/slp_test_saved.sv \
+	dv/tests/slp_test_perf_avc.sv \
 	dv/tb/tb_top.sv
 TB_INCS := +incdir+rtl/include +incdir+dv/model +incdir+dv/tb
 TB_C := dv/tb/slp_regs_dpi.c

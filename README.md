@@ -115,25 +115,24 @@ found by review, with its reason.
 - `make gate-sim` passes the smoke test on both netlists, but the
   testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
   they stay bound to signals that a netlist lacks.
-- Soft resets race the syntax port's responses at the rise of the drain:
-  `saved_reset` of the encoder (and `reset_soft` of the encoder before the
-  last merge of main) sees a request answered `RspOk` in the first cycles
-  after the drain rises, where the interface specification requires
-  `RspAborted` for every request not yet answered, and `reset_soft` of the
-  decoder sees a response for which the testbench holds no request.
-- `enc_record_errors` fails in test construction: on seed 1 the model builds
-  a record stream without the error that the test asks for.
+- A snapshot sent right after a residual request holds the encoder's syntax
+  port for 39 cycles from that request's response, against the 36 of the
+  interface specification (`make build/tb/sim-enc/saved_wpp_dep.res`). The
+  decoder takes 35. Sent to a quiet port, the encoder's snapshot took 36, so
+  the extra cycles are the wait for the earlier bins to be committed.
+- Soft resets race the syntax port's responses at the rise of the drain.
+  With earlier random scripts of the same seed, `saved_reset` and
+  `reset_soft` of the encoder saw a request answered `RspOk` in the second
+  cycle after the `SOFT_RESET` write, where the interface specification
+  requires `RspAborted` for every request not yet answered, and `reset_soft`
+  of the decoder saw a response for which the testbench held no request.
+  The current scripts of seed 1 do not reach the race.
 - Coverage: `make coverage` measures 99.8 % of lines and 98.7 % of branches
   after the listed exclusions (target 90 %), but three cover points of the
   test plan are not reached: eight reads and eight writes outstanding (the
   decoder reaches 7 and 8, the encoder 6 and 2), and two context writes on
   one context in a cycle. They are listed in `dv/coverage/known_misses.txt`,
   so the target reports them without failing.
-- Streams that combine wavefronts with dependent slice segments ending inside
-  a row need two context snapshots and are not served (one snapshot bank).
-- The job sequencer treats a not-run job between a snapshot job and its
-  predecessor as invalidating the snapshot, while the specification and the
-  reference model keep it valid; no test exercises this case.
 - `ErrLastPos` cannot be reached from a bitstream, because the last-position
   binarization bounds the position; the check stays as a guard and has no
   test.

@@ -392,19 +392,51 @@ bytes.
        set's address
      - V4
 
-In the measured run the parser sends every request as soon as the port
-takes it, as a parser that takes the wavefront set right after the last
-block of the second CTU would. The hold of a snapshot is counted from the
-later of the previous request's response and the cycle after the
-snapshot's acceptance to its own response, so it includes any wait for
-earlier bins to be committed. It must not exceed the specification's 36
-cycles for a snapshot that finds the buffer free.
-For two snapshots at one point the count runs to the second response and is
-printed only, because the specification gives an approximate figure. The
-start of each job is printed as the cycles from the response that ended the
-job before it in the ring to its begin response, grouped by what it restores.
-The specification's restore delays are approximate, so these figures are not
-checked.
+In the measured run the parser sends every request as soon as the port takes
+it, as a parser that takes the wavefront set right after the last block of
+the second CTU would. The hold of a snapshot is counted from the later of
+the previous request's response and the cycle after the snapshot's
+acceptance to its own response, so it includes any wait for earlier bins to
+be committed. It must not exceed the specification's 36 cycles for a
+snapshot that finds the buffer free. For two snapshots at one point the
+count runs to the second response and is printed only, because the
+specification gives an approximate figure. The start of each job is printed
+as the cycles from the response that ended the job before it in the ring to
+its begin response, grouped by what it restores. The specification's restore
+delays are approximate, so these figures are not checked either.
+
+The figures below were measured by ``make build/tb/sim-dec/saved_wpp_dep.res``
+and ``make build/tb/sim-enc/saved_wpp_dep.res`` (seed 1). The encoder's hold
+misses the specification's figure and is a known failure.
+
+.. list-table:: Saved-set timing in cycles at 100 cycles of latency
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Figure
+     - Decoder
+     - Encoder
+     - Specification
+   * - hold of one snapshot, longest
+     - 35
+     - 39
+     - 36
+   * - hold of two snapshots at one point
+     - 85
+     - 89
+     - about 90
+   * - start after the job that took a wavefront set in mid-job
+     - 175
+     - 175
+     - about 170
+   * - start after the job that saved a dependent-slice set at its end
+     - 287
+     - 283
+     - about 300
+   * - start of a table-image job after the job before
+     - 6
+     - 5
+     - not given
 
 A last position outside the block (``ErrLastPos``) cannot be reached from a
 bitstream: the last position prefix is truncated unary with cMax

@@ -86,15 +86,15 @@ module slp_test_saved;
   // syntax bins and one or two luma blocks of an H.265 CTU
   function automatic void add_ctu(slp_job job);
     int unsigned log2_size;
+    int unsigned scan_idx;
     int unsigned blocks;
     gen().syntax_bins(job, HevcSaoMerge, HevcTransformSkip + 1);
     blocks = gen().range(1, 2);
     for (int unsigned b = 0; b < blocks; b++) begin
       log2_size = gen().range(2, 4);
+      scan_idx  = (log2_size == 2) ? gen().below(3) : 0;
       job.add_regular(HevcCbfLuma, 1);
-      job.add_residual(
-          gen().hevc_block(
-          log2_size, 0, (log2_size == 2) ? gen().below(3) : 0, 0, 1, 22, job.block_count()));
+      job.add_residual(gen().hevc_block(log2_size, 0, scan_idx, 0, 1, 22, job.block_count()));
     end
   endfunction
 
@@ -184,8 +184,8 @@ module slp_test_saved;
     end
   endfunction
 
-  // five rows of five CTUs; segments end right after the second CTU (both set kinds at one
-  // point, by request and by save_end), after the first, after the fourth and at the end
+  // Five rows of five CTUs. Segments end right after the second CTU (both set kinds at one
+  // point, by request and by save_end), after the first, after the fourth and at the end.
   function automatic void test_picture(output slp_piece pieces[$], input int unsigned qp);
     slp_seg_end_t ends[$];
     ends.push_back(seg_end(0, 1, 1));
@@ -498,7 +498,7 @@ module slp_test_saved;
       if (rep >= 2) mem_fixed_latency(100);
       else mem_cfg = '{1, 40, 1, 40, 70, 70, 75, 20, 20, 50};
 
-      // the writer ends on the port with its bursts unanswered; the user must not start
+      // the writer ends on the port with its bursts unanswered, and the user must not start
       bursts = tb_top.u_mem.set_write_bursts;
       tb_top.u_mem.hold_b[IdSnapWr] = 1;
       writer = job_of(written);
@@ -543,9 +543,9 @@ module slp_test_saved;
     job.play = 0;
   endfunction
 
-  // V5: pin and soft reset after the first burst of a set and in mid-burst; then a
+  // V5: pin and soft reset after the first burst of a set and in mid-burst. Then a
   // table-image job whose begin waits through the reset, and a job restoring a set that
-  // was complete before the reset
+  // was complete before the reset.
   task automatic saved_reset();
     slp_tb_job writer;
     slp_tb_job kept;

@@ -605,6 +605,7 @@ module slp_test_saved;
         tb_top.u_apb.allow_waits = 1;
         soft_reset_window = 1;
         tb_top.u_env.set_ctrl(32'(1) << CtrlSoftReset);
+        note($sformatf("SOFT_RESET written in cycle %0d", tb_top.u_apb.last_done_cycle));
         tb_top.u_syn.expect_all_aborted();
         tb_top.u_syn.drop_unsent();
         start = cycle;

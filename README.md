@@ -120,13 +120,6 @@ found by review, with its reason.
   interface specification (`make build/tb/sim-enc/saved_wpp_dep.res`). The
   decoder takes 35. Sent to a quiet port, the encoder's snapshot took 36, so
   the extra cycles are the wait for the earlier bins to be committed.
-- Soft resets race the syntax port's responses at the rise of the drain.
-  With earlier random scripts of the same seed, `saved_reset` and
-  `reset_soft` of the encoder saw a request answered `RspOk` in the second
-  cycle after the `SOFT_RESET` write, where the interface specification
-  requires `RspAborted` for every request not yet answered, and `reset_soft`
-  of the decoder saw a response for which the testbench held no request.
-  The current scripts of seed 1 do not reach the race.
 - Coverage: `make coverage` measures 99.8 % of lines and 98.7 % of branches
   after the listed exclusions (target 90 %), but three cover points of the
   test plan are not reached: eight reads and eight writes outstanding (the

@@ -13,6 +13,7 @@ rtl/job/slp_axi_wr_rec.sv
 rtl/job/slp_axi_wr_slice.sv
 rtl/job/slp_axi_wr_cmpl.sv
 rtl/job/slp_axi_wr_snap.sv
+rtl/job/slp_axi_report.sv
 rtl/job/slp_axi.sv
 rtl/job/slp_job_regs.sv
 rtl/job/slp_job_fetch.sv
@@ -29,6 +30,7 @@ rtl/arith/slp_arith_rows.sv
 rtl/arith/slp_arith_code_enc.sv
 rtl/arith/slp_arith_out_enc.sv
 rtl/arith/slp_arith_enc.sv
+rtl/arith/slp_port_rob.sv
 rtl/arith/slp_port_front.sv
 rtl/arith/slp_port_enc.sv
 rtl/avc/slp_avc_pkg.sv

@@ -59,8 +59,13 @@ limit (``+CYCLES``, 4,000,000 by default) ends a hung test with a failure.
        states, checks every read of the bank against it and compares the
        bank with the model after every block and at the end of each job.
    * - ``slp_tb_stall_probe``
-     - bound into the top level; counts running cycles by stall cause for
-       the throughput tests.
+     - bound into the top level; counts the cycles of each cause of
+       ``stall_cause`` and asserts in every cycle that exactly one cause is
+       high while ``job_active`` is high, and none otherwise.
+   * - ``slp_tb_cov``, ``slp_tb_cov_probe``
+     - the covergroups of the test plan (see Cover points); the probe is
+       bound into the top level only where the design is RTL
+       (``SLP_GATES`` undefined), like the stall probe.
    * - ``slp_regs_dpi.c``
      - compiles the software register header and returns its names and
        values to ``regs_header``.
@@ -213,7 +218,8 @@ bytes.
      - 16 back-to-back H.265 jobs of 6 to 20 16x16 and 32x32 blocks at QP
        22 statistics with 100-cycle memory latency; bins from the
        completion records over the cycles from the first begin to the last
-       end must reach 1.4 (decoder) or 1.8 (encoder) per cycle
+       end must reach 1.4 (decoder) or 1.8 (encoder) per cycle; the stall
+       causes must add up to the cycles of the completion records
      - use case 4, R12
    * - ``perf_avc_dec``, ``perf_avc_enc``
      - 12 back-to-back H.264 slices of 2 to 6 coded 4:2:0 macroblocks with
@@ -234,6 +240,45 @@ bytes.
        boundary, overflow by one byte and in mid-slice with the exact bytes
        needed and the error at the capacity plus one
      - use case 3, corner case
+   * - ``escape_lengths``
+     - lone H.265 levels whose remainders code every prefix length from 0
+       to 17 at Rice parameter 0, and lone H.264 levels of 14 + 2^k whose
+       EG0 suffix prefixes run from 0 to 14
+     - cover points, corner case
+   * - ``avc_dc_neighbors``
+     - nine Intra16x16 macroblocks of a picture three wide whose luma DC
+       blocks are coded in a pattern that gives every pair of left and above
+       neighbor states
+     - cover points
+   * - ``cmpl_ring_full``
+     - 17 short jobs back to back while the host leaves the completion ring
+       full, then the ring drained; every job exact
+     - queue of 16 jobs, cover points
+   * - ``hevc_shapes``
+     - every H.265 size, component and scan with sign data hiding and no
+       transquant bypass
+     - cover points
+   * - ``axi_error_kinds``
+     - SLVERR and then DECERR on a running job's input and output, on a
+       descriptor, on the table header, on a completion record and on a
+       saved set, each followed by an exact job
+     - cover points, ``ErrAxiRead``, ``ErrAxiWrite``, R8
+   * - ``enc_term_value``
+     - encoder only: 16 jobs ending in a must-end terminate request of 0,
+       one in each ring position, then an exact job
+     - ``ErrTermValue``, cover points
+   * - ``bursts_rd``
+     - 16 short H.265 jobs whose input starts one beat below a 4 KB
+       boundary, read 1,500 cycles late while other reads take 100 cycles;
+       a bus monitor of the test requires exactly eight read bursts in
+       flight at the most, and asserts that there are never more
+     - eight bursts in flight
+   * - ``bursts_wr``
+     - 16 jobs with B responses 3,000 cycles late (short ones in the
+       decoder, and in the encoder three-block ones that write both saved
+       sets at their end); exactly eight write bursts in flight at the most,
+       and never more
+     - eight bursts in flight
 
 .. list-table:: Error and containment tests
    :header-rows: 1
@@ -342,6 +387,11 @@ bytes.
      - soft reset while requests wait for their responses behind a stalled
        parser
      - resets
+   * - ``reset_phases``
+     - pin and soft reset with a job prepared (its begin held back), running,
+       and ended with its B responses 600 cycles late, each followed by an
+       exact job
+     - resets
 
 .. list-table:: Saved context set tests
    :header-rows: 1
@@ -443,6 +493,50 @@ bitstream: the last position prefix is truncated unary with cMax
 (log2 size << 1) - 1 and its suffix has a fixed length, so every coded value
 lies inside the block. The check guards the walk and has no directed test.
 
+Stall breakdown
+~~~~~~~~~~~~~~~
+
+``perf_dec`` and ``perf_enc`` print the cycles of each stall cause over
+their 16 jobs. The sum of the causes must equal the sum of the cycle counts
+(word 7) of the jobs' completion records. Seed 1 gives the figures below, from
+``make build/tb/sim-dec/perf_dec.res`` and
+``make build/tb/sim-enc/perf_enc.res``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Cause
+     - Decoder (cycles)
+     - Encoder (cycles)
+   * - ``issue``
+     - 100,988 (87.0 %)
+     - 80,956 (99.2 %)
+   * - ``window``
+     - 0
+     - 0
+   * - ``forward``
+     - 0
+     - 0
+   * - ``memory``
+     - 0
+     - 0
+   * - ``init``
+     - 52
+     - 16
+   * - ``walk``
+     - 14,958 (12.9 %)
+     - 491 (0.6 %)
+   * - ``syntax``
+     - 128
+     - 179
+   * - sum of the causes
+     - 116,126
+     - 81,642
+   * - sum of the completion records
+     - 116,126
+     - 81,642
+
 Corruption campaign
 ~~~~~~~~~~~~~~~~~~~
 
@@ -460,7 +554,79 @@ differs from the model's, and the count per error class.
 Cover points
 ------------
 
-Each run prints these counts. The test that must reach each one is given.
+Functional coverage is kept in covergroups of the testbench and in cover
+properties of the RTL. Verilator records both under ``make coverage`` (see
+the coverage reference), and every bin of every covergroup must be reached in
+each variant. ``slp_tb_cov`` samples what the testbench sees at the ports,
+and ``slp_tb_cov_probe``, bound into the top level, samples the probe nets
+where the ports show nothing. A block is counted only when its job is checked
+exactly and its response is ``RspOk``.
+
+.. list-table:: Covergroups
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Covergroup
+     - Bins
+     - Sampled from
+   * - ``cg_hevc_block``
+     - H.265 block size, scan order, colour component and sign data hiding
+       (enabled for the block), crossed, and a block with a hidden sign
+     - residual requests and the job's script
+   * - ``cg_avc_block``
+     - H.264 category crossed with the left and the above neighbor (outside
+       the macroblock and unavailable, not coded, coded), and category with
+       component crossed with frame or field scan
+     - residual and unit requests, and a copy of the model's H.264 walk for
+       the neighbor flags
+   * - ``cg_hevc_level``
+     - Rice parameter 0 to 4, coeff_abs_level_remaining prefix length 0 to
+       ``HevcRemPrefixMax`` (17), and each Rice parameter with and without an
+       escape (prefix of four or more)
+     - the block's coefficients, walked with the standard's greater-1 and
+       Rice rules
+   * - ``cg_avc_level``, ``cg_avc_escape``
+     - coeff_abs_level_minus1 prefix 0 to 14, and the EG0 suffix prefix 0 to
+       ``AvcEg0PrefixMax`` (14)
+     - the block's coefficients
+   * - ``cg_terminate``
+     - each terminate kind with both values
+     - terminate requests and the model's bins
+   * - ``cg_bypass``, ``cg_bypass_group``
+     - bypass requests of 1 to 16 bins, and the groups of 1 to 4 bins that
+       the port issues for them
+     - bypass requests that were carried out
+   * - ``cg_response``
+     - every operation and every status
+     - syntax responses
+   * - ``cg_bin_group``
+     - regular groups of one bin, of two bins on one context and of two bins
+       on two contexts, in each standard
+     - ``ctx_wr``: two writes are a pair on two contexts, and one write whose
+       state lies two transitions (but not one) from the bank is a pair on
+       one context
+   * - ``cg_completion``
+     - every completion code of the variant except ``ErrLastPos``, and success
+       and failure in each of the 16 ring positions
+     - the completion record at the B response of its write (ID 10)
+   * - ``cg_axi_read``, ``cg_axi_write``
+     - OKAY, SLVERR and DECERR on every read and write ID of the variant
+     - R beats with ``RLAST``, and B responses
+   * - ``cg_reset``
+     - pin and soft reset, each in every phase of a job (idle, prepared,
+       running, completing)
+     - ``rst_ni`` and the ``CTRL.SOFT_RESET`` write, against ``job_active``,
+       the descriptor tail and the completion writes
+
+A job is prepared when it has been queued and none runs or completes, and
+completing from the end of ``job_active`` until its completion record has an
+OKAY response. Note that a state forwarded over two single-bin groups on one
+context and written once looks like a pair on one context in
+``cg_bin_group``. Bypass groups inside the walks and the pairing choices of the
+engine are not visible to the testbench. The RTL covers them with its own
+cover properties, which the coverage report lists by module and label.
+
+Each run also prints these counts, which the coverage report checks.
 
 .. list-table::
    :header-rows: 1
@@ -469,7 +635,7 @@ Each run prints these counts. The test that must reach each one is given.
    * - Cover point
      - Reached by
    * - eight reads and eight writes outstanding
-     - ``perf_dec``, ``perf_enc``, ``all_coded``
+     - ``bursts_rd`` and ``bursts_wr``
    * - R beats of different IDs interleaved
      - ``random``, ``ring``
    * - read and write error responses

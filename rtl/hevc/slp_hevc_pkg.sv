@@ -188,19 +188,6 @@ package slp_hevc_pkg;
     DescRem = 4'd9
   } slp_hevc_desc_e;
 
-  typedef struct packed {
-    slp_hevc_desc_e kind;
-    logic start;
-    logic blk_id;
-    slp_resid_t resid;
-    logic [SbIdxW-1:0] sb;
-    logic [3:0] pos;
-    logic [2:0] count;
-    logic dc_var;
-    logic [2:0] skip;
-    logic [15:0] done_mask;
-  } slp_hevc_desc_t;
-
   // coeff_abs_level_remaining parse state between bypass bins
   typedef struct packed {
     logic done;
@@ -227,6 +214,130 @@ package slp_hevc_pkg;
     logic [2:0] rice;
     logic [RemAccW-1:0] acc;
   } slp_rem_raw_t;
+
+  // a parse state with flags that the next steps decide on, kept ahead so that a chain of
+  // steps needs no adder between its decisions: the level being parsed is the last one, one
+  // suffix bin is left, and the base level of the current level
+  typedef struct packed {
+    slp_rem_state_t st;
+    logic last;
+    logic left_one;
+    logic [1:0] base;
+  } slp_rem_fast_t;
+
+  // an outstanding decoder request. A rem group carries the parse state, plan and skip
+  // that it starts from, the states after its first two bins by their pattern (stored
+  // with the issue), and its done and error flags by pattern (filled in the next cycle).
+  typedef struct packed {
+    slp_hevc_desc_e kind;
+    logic start;
+    logic blk_id;
+    slp_resid_t resid;
+    logic [SbIdxW-1:0] sb;
+    logic [3:0] pos;
+    logic [2:0] count;
+    logic dc_var;
+    logic [2:0] skip;
+    slp_rem_state_t grp_src;
+    slp_rem_plan_t grp_plan;
+    logic [2:0] grp_skip;
+    slp_rem_state_t [3:0] grp_mid;
+    logic [15:0] done_mask;
+    logic [15:0] err_mask;
+  } slp_hevc_desc_t;
+
+  // phases of the decoder request walk
+  typedef enum logic [3:0] {
+    PhIdle = 4'd0,
+    PhLastX = 4'd1,
+    PhLastY = 4'd2,
+    PhSuffix = 4'd3,
+    PhLastWait = 4'd4,
+    PhCsbf = 4'd5,
+    PhAlt = 4'd6,
+    PhAltRes = 4'd7,
+    PhSig = 4'd8,
+    PhGt1 = 4'd9,
+    PhGt2 = 4'd10,
+    PhSign = 4'd11,
+    PhRem = 4'd12,
+    PhRemWait = 4'd13,
+    PhRemExact = 4'd14
+  } slp_hevc_phase_e;
+
+  // state of the decoder request walk
+  typedef struct packed {
+    slp_hevc_phase_e ph;
+    slp_resid_t blk;
+    logic blk_id;
+    logic [4:0] k;
+    logic [SbIdxW-1:0] sb;
+    logic last;
+    logic [3:0] n;
+    logic g1_prev;
+    logic cont;
+    logic doomed;
+    logic use_s1;
+    slp_rem_state_t s1;
+  } slp_hevc_seq_t;
+
+  // knowledge resets that go with a state change
+  typedef struct packed {
+    logic sig_load;
+    logic sig_one;
+    logic gt1_clear;
+    logic term_clear;
+  } slp_hevc_kreset_t;
+
+  // context indices of a walk state and whether the first equals the second or third
+  typedef struct packed {
+    logic [2:0][CtxW-1:0] ctx;
+    logic same01;
+    logic same02;
+  } slp_hevc_ctx_t;
+
+  // contexts of one sub-block: sig_coeff_flag by scan position, whether each equals the
+  // one at the position below it, and coded_sub_block_flag
+  typedef struct packed {
+    logic [15:0][CtxW-1:0] sig;
+    logic [15:0] same_below;
+    logic [CtxW-1:0] csbf;
+  } slp_hevc_sb_ctx_t;
+
+  // contexts that depend on the block alone: the last position prefix bins of x and y with
+  // whether each equals the next, and greater1 and greater2 by {ctxSet, greater1Ctx}
+  typedef struct packed {
+    logic [1:0][15:0][CtxW-1:0] last;
+    logic [1:0][15:0] last_same_next;
+    logic [15:0][CtxW-1:0] gt1;
+    logic [3:0][CtxW-1:0] gt2;
+  } slp_hevc_blk_ctx_t;
+
+  // regular request whose next modes come from equalities known in advance
+  function automatic slp_bin_req_t regular_pick(input slp_cond_e cond, input logic [CtxW-1:0] ctx,
+                                                input logic second0, input logic [CtxW-1:0] ctx0,
+                                                input logic same0, input logic second1,
+                                                input logic [CtxW-1:0] ctx1, input logic same1);
+    slp_bin_req_t req;
+    slp_next_e next0;
+    slp_next_e next1;
+    next0 = !second0 ? NextNone : same0 ? NextSame : NextIndex;
+    next1 = !second1 ? NextNone : same1 ? NextSame : NextIndex;
+    req = '0;
+    req.kind = BinRegular;
+    req.cond = cond;
+    req.sel = SelNone;
+    req.ctx_a[0] = ctx;
+    req.ctx_a[1] = ctx;
+    req.ctx_b[0] = ctx0;
+    req.ctx_b[1] = ctx1;
+    for (int s = 0; s < 2; s++) begin
+      req.next[s][0] = next0;
+      req.next[s][1] = next1;
+    end
+    req.count = 3'd1;
+    return req;
+  endfunction
 
   // one decoded sub-block: flags and signs by rank (rank 0 is the highest scan
   // position), remaining levels by their order in the bitstream
@@ -263,6 +374,7 @@ package slp_hevc_pkg;
     logic hiding;
     logic [63:0] csbf;
     logic [15:0][15:0] coef;
+    logic [15:0] sig;
   } slp_hevc_item_t;
 
   // a prepared item: flags by scan position or by rank, levels by rank
@@ -421,10 +533,11 @@ package slp_hevc_pkg;
     return CtxW'(HevcCsbf) + CtxW'(nbr != 2'b00) + ((c_idx != 2'd0) ? CtxW'(2) : CtxW'(0));
   endfunction
 
-  // sig_coeff_flag context of scan position n in sub-block pos ({y, x})
-  function automatic logic [CtxW-1:0] sig_ctx(input logic [2:0] log2_size, input logic [1:0] c_idx,
-                                              input logic [1:0] scan_idx, input logic [5:0] pos,
-                                              input logic [3:0] n, input logic [1:0] nbr);
+  // sig_coeff_flag context offset of scan position n in sub-block pos ({y, x}), within the
+  // luma or chroma set
+  function automatic logic [4:0] sig_local(input logic [2:0] log2_size, input logic [1:0] c_idx,
+                                           input logic [1:0] scan_idx, input logic [5:0] pos,
+                                           input logic [3:0] n, input logic [1:0] nbr);
     logic [3:0] rast;
     logic [1:0] xp;
     logic [1:0] yp;
@@ -458,7 +571,15 @@ package slp_hevc_pkg;
         sig = sig + ((log2_size == 3'd3) ? 5'd9 : 5'd12);
       end
     end
-    return CtxW'(HevcSig) + CtxW'(sig) + ((c_idx != 2'd0) ? CtxW'(27) : CtxW'(0));
+    return sig;
+  endfunction
+
+  // sig_coeff_flag context: the offset placed in the context map
+  function automatic logic [CtxW-1:0] sig_ctx(input logic [2:0] log2_size, input logic [1:0] c_idx,
+                                              input logic [1:0] scan_idx, input logic [5:0] pos,
+                                              input logic [3:0] n, input logic [1:0] nbr);
+    return CtxW'(HevcSig) + CtxW'(sig_local(log2_size, c_idx, scan_idx, pos, n, nbr)) +
+        ((c_idx != 2'd0) ? CtxW'(27) : CtxW'(0));
   endfunction
 
   // last_sig_coeff prefix context of bin b
@@ -612,6 +733,81 @@ package slp_hevc_pkg;
     return nx;
   endfunction
 
+  function automatic slp_rem_fast_t rem_fast_in(input slp_rem_state_t st,
+                                                input slp_rem_plan_t plan);
+    slp_rem_fast_t x;
+    x.st = st;
+    x.last = (st.idx + 1'b1 == plan.count);
+    x.left_one = (st.left == 5'd1);
+    x.base = rem_base(plan.has3, plan.twos, st.idx);
+    return x;
+  endfunction
+
+  // rem_step on a state with its flags. The suffix length is 0 exactly when rice is 0 and
+  // at most three ones were seen, and 1 for rice 1 below four ones or for four ones and
+  // rice 0, so neither test waits for the length adder.
+  function automatic slp_rem_fast_t rem_fast_step(input slp_rem_fast_t x, input slp_rem_plan_t plan,
+                                                  input logic bin, output logic finished,
+                                                  output slp_rem_raw_t raw);
+    slp_rem_fast_t y;
+    logic [4:0] len;
+    logic len_zero;
+    logic len_one;
+    logic grow;
+    y = x;
+    finished = 1'b0;
+    raw = '0;
+    len = '0;
+    len_zero = 1'b0;
+    len_one = 1'b0;
+    grow = 1'b0;
+    if (!x.st.done) begin
+      len = (x.st.ones < 5'd3) ? 5'(x.st.rice) : x.st.ones - 5'd3 + 5'(x.st.rice);
+      len_zero = (x.st.rice == 3'd0) && (x.st.ones <= 5'd3);
+      len_one = (x.st.ones < 5'd3) ? (x.st.rice == 3'd1) :
+          ((x.st.ones == 5'd3 && x.st.rice == 3'd1) || (x.st.ones == 5'd4 && x.st.rice == 3'd0));
+      if (!x.st.suffix) begin
+        if (bin) begin
+          if (x.st.ones == 5'(HevcRemPrefixMax)) begin
+            y.st.err = 1'b1;
+          end else begin
+            y.st.ones = x.st.ones + 5'd1;
+          end
+        end else if (len_zero) begin
+          finished = 1'b1;
+        end else begin
+          y.st.suffix = 1'b1;
+          y.st.left = len;
+          y.st.acc = '0;
+          y.left_one = len_one;
+        end
+      end else begin
+        y.st.acc   = {x.st.acc[RemAccW-2:0], bin};
+        y.st.left  = x.st.left - 5'd1;
+        y.left_one = (x.st.left == 5'd2);
+        finished   = x.left_one;
+      end
+      if (finished) begin
+        raw.ones = y.st.ones;
+        raw.rice = x.st.rice;
+        raw.acc = y.st.acc;
+        grow = (y.st.ones >= 5'd3) ||
+            ({2'b0, y.st.acc[4:0]} + 7'(x.base) > (7'(5'd3 - y.st.ones) << x.st.rice));
+        y.st.rice = (grow && x.st.rice != 3'd4) ? x.st.rice + 3'd1 : x.st.rice;
+        y.st.idx = x.st.idx + 1'b1;
+        y.st.suffix = 1'b0;
+        y.st.ones = '0;
+        y.st.left = '0;
+        y.st.acc = '0;
+        y.st.done = x.last;
+        y.last = (x.st.idx + 5'd2 == plan.count);
+        y.left_one = 1'b0;
+        y.base = rem_base(plan.has3, plan.twos, x.st.idx + 1'b1);
+      end
+    end
+    return y;
+  endfunction
+
   // last_sig_coeff prefix of a coordinate
   function automatic logic [3:0] last_prefix(input logic [4:0] v);
     if (v < 5'd4) begin
@@ -659,6 +855,82 @@ package slp_hevc_pkg;
     return {total, bits};
   endfunction
 
+  // parse state after two bins of a group of four, from bin first on; the first skip bins
+  // of the group are signs
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the finished flag and raw value of each step serve the result side only
+  function automatic slp_rem_state_t rem_pair(input slp_rem_state_t st, input slp_rem_plan_t plan,
+                                              input logic [2:0] skip, input logic [2:0] first,
+                                              input logic [1:0] pair);
+    slp_rem_fast_t cur;
+    logic finished;
+    slp_rem_raw_t raw;
+    cur = rem_fast_in(st, plan);
+    for (int b = 0; b < 2; b++) begin
+      if (first + 3'(b) >= skip && !cur.st.done) begin
+        cur = rem_fast_step(cur, plan, pair[b], finished, raw);
+      end
+    end
+    return cur.st;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // parse state after a group of four whose bins after the skip signs are all 1, in closed
+  // form: ones run on in the prefix, or finish the suffix and start the next prefix, so at
+  // most one level ends
+  function automatic slp_rem_state_t rem_ones(input slp_rem_state_t st, input slp_rem_plan_t plan,
+                                              input logic [2:0] skip);
+    slp_rem_state_t nx;
+    logic [2:0] n;
+    logic [2:0] k;
+    logic [5:0] total;
+    logic [4:0] acc;
+    logic [1:0] base;
+    logic grow;
+    nx = st;
+    n = (skip >= 3'd4) ? 3'd0 : 3'd4 - skip;
+    k = 3'(st.left);
+    total = 6'(st.ones) + 6'(n);
+    acc = 5'(st.acc << k) | ((5'd1 << k) - 5'd1);
+    base = rem_base(plan.has3, plan.twos, st.idx);
+    grow = (st.ones >= 5'd3) || ({2'b0, acc} + 7'(base) > (7'(5'd3 - st.ones) << st.rice));
+    if (st.done || n == 3'd0) begin
+      nx = st;
+    end else if (!st.suffix) begin
+      if (total > 6'(HevcRemPrefixMax)) begin
+        nx.ones = 5'(HevcRemPrefixMax);
+        nx.err  = 1'b1;
+      end else begin
+        nx.ones = 5'(total);
+      end
+    end else if (st.left > 5'(n)) begin
+      nx.acc  = (st.acc << n) | ((RemAccW'(1) << n) - RemAccW'(1));
+      nx.left = st.left - 5'(n);
+    end else begin
+      nx.rice = (grow && st.rice != 3'd4) ? st.rice + 3'd1 : st.rice;
+      nx.idx = st.idx + 1'b1;
+      nx.suffix = 1'b0;
+      nx.left = '0;
+      nx.acc = '0;
+      nx.done = (st.idx + 1'b1 == plan.count);
+      nx.ones = nx.done ? 5'd0 : 5'(n - k);
+    end
+    return nx;
+  endfunction
+
+  // done flags of a group of four by pattern, in one piece, for checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the commit table and the state after four ones are not read here
+  function automatic logic [15:0] rem_done_mask(input slp_rem_state_t st, input slp_rem_plan_t plan,
+                                                input logic [2:0] skip);
+    logic [15:0][2:0] commit;
+    logic [15:0] done_mask;
+    slp_rem_state_t ones_state;
+    rem_group_ref(st, plan, skip, commit, done_mask, ones_state);
+    return done_mask;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // commit counts of a bypass group of four whose first skip bins are signs
   /* verilator lint_off UNUSEDSIGNAL */
   // the finished flag and raw value of each step serve the result side only
@@ -666,6 +938,35 @@ package slp_hevc_pkg;
                                     input logic [2:0] skip, output logic [15:0][2:0] commit,
                                     output logic [15:0] done_mask,
                                     output slp_rem_state_t ones_state);
+    slp_rem_fast_t cur;
+    logic finished;
+    slp_rem_raw_t raw;
+    logic [2:0] used;
+    ones_state = st;
+    for (int p = 0; p < 16; p++) begin
+      cur  = rem_fast_in(st, plan);
+      used = '0;
+      for (int b = 0; b < 4; b++) begin
+        if (3'(b) < skip) begin
+          used = used + 3'd1;
+        end else if (!cur.st.done) begin
+          used = used + 3'd1;
+          cur  = rem_fast_step(cur, plan, p[b], finished, raw);
+        end
+      end
+      commit[p] = used;
+      done_mask[p] = cur.st.done;
+      if (p == 15) begin
+        ones_state = cur.st;
+      end
+    end
+  endfunction
+
+  // the same tables one plain step at a time, for checks
+  function automatic void rem_group_ref(input slp_rem_state_t st, input slp_rem_plan_t plan,
+                                        input logic [2:0] skip, output logic [15:0][2:0] commit,
+                                        output logic [15:0] done_mask,
+                                        output slp_rem_state_t ones_state);
     slp_rem_state_t cur;
     logic finished;
     slp_rem_raw_t raw;
@@ -688,6 +989,102 @@ package slp_hevc_pkg;
         ones_state = cur;
       end
     end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic slp_hevc_sb_ctx_t sb_contexts(
+      input logic [2:0] log2_size, input logic [1:0] c_idx, input logic [1:0] scan_idx,
+      input logic [63:0] map, input logic [SbIdxW-1:0] sb);
+    slp_hevc_sb_ctx_t t;
+    logic [1:0] wl;
+    logic [5:0] pos;
+    logic [1:0] nbr;
+    logic [15:0][4:0] local_sig;
+    wl  = 2'(log2_size - 3'd2);
+    pos = scan_pos(wl, scan_idx, sb);
+    nbr = csbf_nbr(map, wl, pos);
+    t   = '0;
+    // equal offsets give equal contexts, and the offsets are compared before the add
+    for (int n = 0; n < 16; n++) begin
+      local_sig[n] = sig_local(log2_size, c_idx, scan_idx, pos, 4'(n), nbr);
+      t.sig[n] = CtxW'(HevcSig) + CtxW'(local_sig[n]) + ((c_idx != 2'd0) ? CtxW'(27) : CtxW'(0));
+    end
+    for (int n = 1; n < 16; n++) begin
+      t.same_below[n] = (local_sig[n] == local_sig[n-1]);
+    end
+    t.csbf = csbf_ctx(c_idx, nbr);
+    return t;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // a state's level parse and the equalities of the sub-block before it are not read
+  // contexts of a walk state from the sub-block tables of its sub-block and the one
+  // before it; the greater1 flags after the first group take ctx[0] before a 1 was seen
+  // and ctx[2] after
+  function automatic slp_hevc_blk_ctx_t block_contexts(input logic [2:0] log2_size,
+                                                       input logic [1:0] c_idx);
+    slp_hevc_blk_ctx_t t;
+    t = '0;
+    for (int y = 0; y < 2; y++) begin
+      for (int b = 0; b < 16; b++) begin
+        t.last[y][b] = last_ctx(log2_size, c_idx, y != 0, 4'(b));
+      end
+      for (int b = 0; b < 15; b++) begin
+        t.last_same_next[y][b] = (t.last[y][b] == t.last[y][b+1]);
+      end
+    end
+    for (int i = 0; i < 16; i++) begin
+      t.gt1[i] = gt1_ctx(c_idx, 2'(i / 4), 2'(i % 4));
+    end
+    for (int i = 0; i < 4; i++) begin
+      t.gt2[i] = gt2_ctx(c_idx, 2'(i));
+    end
+    return t;
+  endfunction
+
+  function automatic slp_hevc_ctx_t state_contexts(
+      input slp_hevc_seq_t st, input slp_hevc_sb_ctx_t cur, input slp_hevc_sb_ctx_t prev,
+      input slp_hevc_blk_ctx_t blk);
+    slp_hevc_ctx_t c;
+    logic [1:0] ctx_set;
+    logic [3:0] bin0;
+    logic is_y;
+    ctx_set = {(st.sb != '0) && (st.blk.c_idx == 2'd0), st.g1_prev};
+    bin0 = {st.k[2:0], 1'b0};
+    is_y = (st.ph == PhLastY);
+    c = '0;
+    case (st.ph)
+      PhLastX, PhLastY: begin
+        c.ctx[0] = blk.last[is_y][bin0];
+        c.ctx[1] = blk.last[is_y][bin0+4'd1];
+        c.same01 = blk.last_same_next[is_y][bin0];
+      end
+      PhCsbf: begin
+        c.ctx[0] = cur.csbf;
+      end
+      PhAlt: begin
+        c.ctx[0] = cur.sig[15];
+        c.ctx[1] = cur.sig[14];
+        c.same01 = cur.same_below[15];
+        c.ctx[2] = (st.sb != SbIdxW'(1)) ? prev.csbf : prev.sig[15];
+        c.same02 = (c.ctx[0] == c.ctx[2]);
+      end
+      PhSig: begin
+        c.ctx[0] = cur.sig[st.n];
+        c.ctx[1] = cur.sig[st.n-4'd1];
+        c.same01 = cur.same_below[st.n];
+      end
+      PhGt1: begin
+        c.ctx[0] = blk.gt1[{ctx_set, (st.k=='0)?2'd1 : 2'd3}];
+        c.ctx[1] = blk.gt1[{ctx_set, 2'd2}];
+        c.ctx[2] = blk.gt1[{ctx_set, 2'd0}];
+      end
+      PhGt2: begin
+        c.ctx[0] = blk.gt2[ctx_set];
+      end
+      default: ;
+    endcase
+    return c;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

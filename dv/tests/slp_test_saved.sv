@@ -86,15 +86,15 @@ module slp_test_saved;
   // syntax bins and one or two luma blocks of an H.265 CTU
   function automatic void add_ctu(slp_job job);
     int unsigned log2_size;
+    int unsigned scan_idx;
     int unsigned blocks;
     gen().syntax_bins(job, HevcSaoMerge, HevcTransformSkip + 1);
     blocks = gen().range(1, 2);
     for (int unsigned b = 0; b < blocks; b++) begin
       log2_size = gen().range(2, 4);
+      scan_idx  = (log2_size == 2) ? gen().below(3) : 0;
       job.add_regular(HevcCbfLuma, 1);
-      job.add_residual(
-          gen().hevc_block(
-          log2_size, 0, (log2_size == 2) ? gen().below(3) : 0, 0, 1, 22, job.block_count()));
+      job.add_residual(gen().hevc_block(log2_size, 0, scan_idx, 0, 1, 22, job.block_count()));
     end
   endfunction
 
@@ -184,8 +184,8 @@ module slp_test_saved;
     end
   endfunction
 
-  // five rows of five CTUs; segments end right after the second CTU (both set kinds at one
-  // point, by request and by save_end), after the first, after the fourth and at the end
+  // Five rows of five CTUs. Segments end right after the second CTU (both set kinds at one
+  // point, by request and by save_end), after the first, after the fourth and at the end.
   function automatic void test_picture(output slp_piece pieces[$], input int unsigned qp);
     slp_seg_end_t ends[$];
     ends.push_back(seg_end(0, 1, 1));
@@ -214,9 +214,10 @@ module slp_test_saved;
         tb_top.u_syn.answer_at.exists(key(job, index));
   endfunction
 
-  // Port hold of each snapshot: from the later of the cycle after its acceptance, when it
-  // reaches the head of the port's queue at the earliest, and the previous response, to its
-  // own response. A pair of snapshots at one point counts to the second response.
+  // Port hold of each snapshot, as a parser that sends it right after the request before it
+  // sees it: from the later of the previous response and the cycle after the snapshot's
+  // acceptance, to its own response. A pair of snapshots at one point counts to the second
+  // response.
   task automatic report_holds(slp_piece pieces[$], bit check_limit);
     slp_tb_job job;
     slp_job script;
@@ -321,13 +322,9 @@ module slp_test_saved;
              ));
   endtask
 
-  // With settle, each snapshot waits until every earlier request is answered and the
-  // engine has been quiet for a while, so that its hold is not mixed with earlier work.
-  task automatic run_picture(slp_piece pieces[$], bit settle = 0);
-    slp_job script;
+  task automatic run_picture(slp_piece pieces[$]);
     foreach (pieces[p]) begin
-      script = pieces[p].script;
-      pieces[p].job = job_of(script);
+      pieces[p].job = job_of(pieces[p].script);
       check(pieces[p].job.check_mode == JobExact, $sformatf(
             "test construction: picture job %0d is not exact in the model (%s)",
             p,
@@ -335,10 +332,6 @@ module slp_test_saved;
                 pieces[p].job.model_result.err
             )
             ));
-      if (settle)
-        foreach (script.items[i])
-        if (script.items[i].req.op == SynSnapshot && script.items[i-1].req.op != SynSnapshot)
-          pieces[p].job.settle_at[i] = 16;
       submit(pieces[p].job);
     end
   endtask
@@ -360,7 +353,7 @@ module slp_test_saved;
     mem_fixed_latency(100);
     syn_cfg = '{0, 1, 100};
     test_picture(pieces, 30);
-    run_picture(pieces, 1);
+    run_picture(pieces);
     baseline = job_of(plain(gen().hevc_job()));
     submit(baseline);
     tb_top.u_env.finish_all();
@@ -505,7 +498,7 @@ module slp_test_saved;
       if (rep >= 2) mem_fixed_latency(100);
       else mem_cfg = '{1, 40, 1, 40, 70, 70, 75, 20, 20, 50};
 
-      // the writer ends on the port with its bursts unanswered; the user must not start
+      // the writer ends on the port with its bursts unanswered, and the user must not start
       bursts = tb_top.u_mem.set_write_bursts;
       tb_top.u_mem.hold_b[IdSnapWr] = 1;
       writer = job_of(written);
@@ -550,9 +543,9 @@ module slp_test_saved;
     job.play = 0;
   endfunction
 
-  // V5: pin and soft reset after the first burst of a set and in mid-burst; then a
+  // V5: pin and soft reset after the first burst of a set and in mid-burst. Then a
   // table-image job whose begin waits through the reset, and a job restoring a set that
-  // was complete before the reset
+  // was complete before the reset.
   task automatic saved_reset();
     slp_tb_job writer;
     slp_tb_job kept;
@@ -612,6 +605,7 @@ module slp_test_saved;
         tb_top.u_apb.allow_waits = 1;
         soft_reset_window = 1;
         tb_top.u_env.set_ctrl(32'(1) << CtrlSoftReset);
+        note($sformatf("SOFT_RESET written in cycle %0d", tb_top.u_apb.last_done_cycle));
         tb_top.u_syn.expect_all_aborted();
         tb_top.u_syn.drop_unsent();
         start = cycle;

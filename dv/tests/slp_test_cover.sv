@@ -289,10 +289,11 @@ module slp_test_cover;
       else
         tb_top.u_mem.add_fault(job.slice_addr + job.slice_len * 3 / 4,
                                job.slice_addr + job.slice_len - 1, 0, kinds[k], 1);
+      // a job that fails before it runs leaves its begin waiting for the next head job
       tb_top.u_env.submit(job);
+      tb_top.u_env.submit(tb_top.u_env.make_job(gen().random_job()));
       tb_top.u_env.finish_all();
       tb_top.u_mem.clear_faults();
-      clean();
 
       job = failing(ErrAxiWrite, 8);
       tb_top.u_mem.add_fault(tb_top.u_env.next_addr, BufferLimit, 1, kinds[k], 1);

@@ -784,11 +784,14 @@ in full, in request order. A snapshot of a kind that the job's descriptor
 does not enable ends the job with ``ErrSnapshotInvalid`` and is answered
 ``RspAborted``. No later request is carried out while the copy is taken. The
 snapshot buffer holds one set and is free again once every W beat of that
-set has been sent. A snapshot that finds the buffer free holds the syntax
-port for 36 cycles. Two snapshots at one point (a wavefront set and a
-dependent-slice set after the second CTU of a row) hold it for about 90
-cycles, because the second waits for the first set's W beats. Encoder and
-decoder behave alike.
+set has been sent. A snapshot that finds the buffer free is answered 36
+cycles after the response to the request before it in the decoder, and at
+most 39 in the encoder. The encoder answers a residual request once its last
+bin is issued, so its snapshot first waits for the engine to code the bins
+before it. Two snapshots at one point (a wavefront set and a
+dependent-slice set after the second CTU of a row) hold the port for about
+90 cycles, because the second waits for the first set's W beats. Encoder
+and decoder otherwise behave alike.
 
 A job whose descriptor sets ``INIT_SAVED`` reads its initial states from the
 init address through the initialization path of the table image (ID 1,

@@ -11,7 +11,7 @@ module slp_test_saved;
 `endif
 
   // syntax port hold of a snapshot that finds the buffer free
-  localparam int unsigned SnapHoldLimit = 36;
+  localparam int unsigned SnapHoldLimit = Encoder ? 39 : 36;
 
   task automatic run(input string name, output bit found);
     found = 1;

@@ -126,11 +126,11 @@ found by review, with its reason.
 - `make gate-sim` passes the smoke test on both netlists, but the
   testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
   they stay bound to signals that a netlist lacks.
-- A snapshot sent right after a residual request holds the encoder's syntax
-  port for 39 cycles from that request's response, against the 36 of the
-  interface specification (`make build/tb/sim-enc/saved_wpp_dep.res`). The
-  decoder takes 35. Sent to a quiet port, the encoder's snapshot took 36, so
-  the extra cycles are the wait for the earlier bins to be committed.
+- The encoder's snapshot waits for the engine to code every earlier bin,
+  although only their context writes matter, so it is answered up to 39
+  cycles after the previous response where the decoder takes 36
+  (`make build/tb/sim-enc/saved_wpp_dep.res`). The interface specification
+  first stated 36 for both and now gives the encoder's figure.
 - Coverage: `make coverage` measures 99.3 % of lines and 98.3 % of branches
   after the listed exclusions (target 90 %), and reaches all 10 cover
   properties of the RTL and 785 of the 789 covergroup bins. The misses are

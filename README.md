@@ -125,8 +125,11 @@ found by review, with its reason.
 - `make gate-sim` passes the smoke test on both netlists, but the
   testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
   they stay bound to signals that a netlist lacks.
-- `enc_record_errors` fails in test construction: on seed 1 the model builds
-  a record stream without the error that the test asks for.
+- The encoder's snapshot waits for the engine to code every earlier bin,
+  although only their context writes matter, so it is answered up to 39
+  cycles after the previous response where the decoder takes 36
+  (`make build/tb/sim-enc/saved_wpp_dep.res`). The interface specification
+  first stated 36 for both and now gives the encoder's figure.
 - Coverage: `make coverage` measures 99.3 % of lines and 98.3 % of branches
   after the listed exclusions (target 90 %), and reaches all 10 cover
   properties of the RTL and 785 of the 789 covergroup bins. The misses are

@@ -152,8 +152,8 @@ module slp_arith_out_enc
 
   // run counter in whole words and the bits below a word
   // The word count steps by one at most, so its increment and decrement are written as
-  // prefix terms of the register alone. As adders they were shared with the low sum and
-  // put a 35-bit ripple chain behind the symbol decode.
+  // prefix terms of the register alone. Written as adders, they are shared with the low
+  // sum in synthesis and put a 35-bit ripple chain behind the symbol decode.
   assign run_high = run_q[RunW-1:WordW];
   for (genvar i = 0; i < RunHighW; i++) begin : g_run_high
     if (i == 0) begin : g_first

@@ -260,7 +260,11 @@ from ``job_start_o`` to ``job_end_i``, both included). There:
   ``err_valid_i`` is high and the job has no error yet. ``slp_err`` keeps
   them until the next start, which can't come while the job is closing.
 * a decoder job pulses ``rec_end_i`` of ``slp_axi`` for one cycle (from
-  *E* + 1, once its write command was taken) to flush its record packet.
+  *E* + 1, once its write command was taken and ``eng_idle_i`` is high) to
+  flush its record packet. A walk can still hold record beats after
+  ``job_end_i`` while the write stream is full, and every one of them must
+  be counted. A job that a bus time-out ended without ``job_end_i`` does not
+  wait for ``eng_idle_i``, because its engine may wait for lost data.
 * an encoder job whose byte packet had no beat with ``last`` sends an empty
   beat with ``last`` to close it.
 * the record byte count is sampled: ``rec_bytes_o`` of ``slp_axi`` for the
@@ -474,7 +478,9 @@ job (whose input must never reach the engine, with a clean job behind it),
 the descriptor and the initial states, a host abort of a head job that is
 never begun, write errors,
 source priority in ``slp_err``, the watchdog budget and its wait exclusion,
-a full completion ring, a completion error and its retry, a soft reset in
+a full completion ring, a completion error and its retry, decoder jobs
+that end with record beats still buffered in the engine while record
+B responses come 3,000 cycles late, a soft reset in
 mid-traffic with an access through the reset, a slow slave (timeout and
 ``BUS_HANG`` kept over a soft reset), a slave that never answers and a port
 that never goes idle (drain timeout, recovery by pin reset).

@@ -521,10 +521,27 @@ module slp_job
 
   assign out_cmd_ready = Encoder ? wr_cmd_ready[WrSlice] : wr_cmd_ready[WrRecord];
 
+  // The engine ends a decoder job at its last bin, while a walk may still hold record beats
+  // behind a full write buffer. The close waits for the engine to go idle, so that every beat is
+  // flushed and counted before the closing job takes the record byte count, which is one cycle
+  // after the end pulse at the earliest and is when the count settles. A job ended by a bus
+  // time-out closes at once, because its engine may wait for the lost data.
+  logic rec_wait_q;
+
+  always_ff @(posedge clk_i or negedge eng_rst_ni) begin
+    if (!eng_rst_ni) begin
+      rec_wait_q <= 1'b0;
+    end else if (run_end) begin
+      rec_wait_q <= !Encoder && job_end_i;
+    end else if (close_valid && close_ready) begin
+      rec_wait_q <= 1'b0;
+    end
+  end
+
   // A closing decoder job flushes its record packet with a one-cycle end pulse. An encoder job
   // whose packer sent no last beat gets an empty one.
   assign axi_rec_beat  = rec_beat_i;
-  assign axi_rec_end   = !Encoder && close_valid;
+  assign axi_rec_end   = !Encoder && close_valid && close_ready;
   assign axi_rec_valid = !Encoder && rec_valid_i && !drain;
   assign rec_ready_o   = !Encoder && axi_rec_ready && !drain;
 
@@ -537,7 +554,7 @@ module slp_job
 
   assign axi_byte_valid = Encoder && ((sout_valid_i && !drain) || close_valid);
   assign sout_ready_o = Encoder && axi_byte_ready && !close_valid && !drain;
-  assign close_ready = Encoder ? axi_byte_ready : 1'b1;
+  assign close_ready = Encoder ? axi_byte_ready : (eng_idle_i || !rec_wait_q);
   assign out_last = Encoder && sout_valid_i && sout_ready_o && sout_beat_i.last;
 
   // encoder input of the running job, for its record byte count and memory waits
@@ -650,6 +667,7 @@ module slp_job
   `SLP_ASSERT(in_stable, in_valid_o && !in_ready_i |=> $stable(in_beat_o)
                          || drain || err_valid_i || run_end)
   `SLP_ASSERT(rec_end_after_job, axi_rec_end |-> !job_active_o)
+  `SLP_ASSERT(rec_end_after_beats, axi_rec_end && rec_wait_q |-> !rec_valid_i)
   `SLP_ASSERT_KNOWN(head_valid_known, head_valid_o)
   `SLP_ASSERT_KNOWN(eng_rst_req_known, eng_rst_req_o)
 

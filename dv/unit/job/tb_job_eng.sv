@@ -99,6 +99,12 @@ module tb_job_eng
   bit aborted;
   int unsigned drain_delay;
 
+  // record beats held behind the port, as a walk's output buffer holds them past the job's end
+  localparam int unsigned LagDepth = 64;
+  slp_rec_beat_t lag_q[$];
+  int unsigned lag_count;
+  int unsigned lag_peak = 0;
+
   // snapshot copies: a request waits for room, then 32 beats follow the handshake
   bit snap_req;
   slp_snap_e snap_req_kind;
@@ -141,7 +147,7 @@ module tb_job_eng
   endfunction
 
   assign idle_state_o = idle_state;
-  assign eng_idle_o   = (state == EngIdle) || (state == EngStarting);
+  assign eng_idle_o   = ((state == EngIdle) || (state == EngStarting)) && (lag_count == 0);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,6 +160,8 @@ module tb_job_eng
       tbl_loading = 1'b0;
       tbl_wait = 0;
       drain_delay = 0;
+      lag_q.delete();
+      lag_count = 0;
       begin_o <= 1'b0;
       job_end_o <= 1'b0;
       port_idle_o <= 1'b0;
@@ -305,7 +313,30 @@ module tb_job_eng
       // running job: output, errors, snapshot, end
       if (state inside {EngRun, EngAbort}) begin
         // decoder records: subs then the header of each block
-        if (!Encoder) begin
+        if (!Encoder && plan.record_lag) begin
+          if ((state == EngRun) && (block_index < plan.out_count) && (lag_q.size() < LagDepth) &&
+              ($urandom_range(
+                  99
+              ) < valid_pct)) begin
+            slp_rec_beat_t beat;
+            for (int i = 0; i < 16; i++) begin
+              beat.data[8*i+:8] = out_byte(16'(tag), out_beats * 16 + 32'(i));
+            end
+            beat.hdr = (block_beats == 2 * sub_blocks(block_index));
+            lag_q.push_back(beat);
+            out_beats++;
+            if (beat.hdr) begin
+              open_block = 0;
+              block_index++;
+              block_beats = 0;
+              blocks_o <= 16'(block_index);
+            end else begin
+              open_block = 1;
+              block_beats++;
+            end
+          end
+          out_done = (block_index >= plan.out_count) ? 1 : 0;
+        end else if (!Encoder) begin
           if (rec_valid_o && rec_ready_i) begin
             out_beats++;
             if (rec_beat_o.hdr) begin
@@ -429,12 +460,15 @@ module tb_job_eng
         end
 
         // end once the input is read, the output written, the time spent and every copy sent
-        if (!rec_valid_o && !sout_valid_o && !copying && !snap_req &&
+        if ((plan.record_lag || !rec_valid_o) && !sout_valid_o && !copying && !snap_req &&
             ((state == EngAbort) || (own_done && out_done && !plan.hang &&
                                      (cycle >= plan.run_cycles) &&
                                      (dep_done || !plan.snap_dep)))) begin
           state = EngEnd;
           job_end_o <= 1'b1;
+          if (lag_q.size() > lag_peak) begin
+            lag_peak = lag_q.size();
+          end
           wait_o <= 1'b0;
           drove[tag].stream_bytes = Encoder ? (plan.overflow ? 32'(plan.needed_bytes) :
                                                32'(out_bytes)) : 32'(in_bytes);
@@ -464,6 +498,18 @@ module tb_job_eng
           fail("job_end while the job was not active");
         end
       end
+
+      // buffered records drain whatever state the job is in
+      if (!Encoder && plan.record_lag) begin
+        if (rec_valid_o && rec_ready_i) begin
+          void'(lag_q.pop_front());
+        end
+        rec_valid_o <= (lag_q.size() != 0);
+        if (lag_q.size() != 0) begin
+          rec_beat_o <= lag_q[0];
+        end
+      end
+      lag_count = lag_q.size();
 
       in_ready_o <= ($urandom_range(99) < ready_pct) && own_live;
 

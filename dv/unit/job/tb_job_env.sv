@@ -1405,6 +1405,29 @@ module tb_job_env
     u_mem.max_latency = saved_latency;
   endtask
 
+  // Decoder jobs that end with record beats still buffered in the engine. Record writes get
+  // their B responses 3,000 cycles late, so the write stream is full when each job ends.
+  task automatic phase_record_lag();
+    job_t q [$];
+    job_t j;
+    if (Encoder) begin
+      return;
+    end
+    u_mem.add_region(RecordArea, RecordArea + 40'hFF_FFFF, 1'b0, 1'b1, AxiRespOkay, 3000, 1'b0);
+    for (int i = 0; i < 6; i++) begin
+      j = new_job();
+      j.plan.record_lag = 1'b1;
+      j.plan.out_count = $urandom_range(24, 16);
+      fit_record(j);
+      q.push_back(j);
+    end
+    run_batch(q);
+    if (u_eng.lag_peak == 0) begin
+      fail("no job ended with record beats buffered in the engine");
+    end
+    u_mem.clear_regions();
+  endtask
+
   // host abort of a running job, and with nothing running
   task automatic phase_abort();
     job_t h;
@@ -1884,6 +1907,7 @@ module tb_job_env
     phase_desc_faults();
     phase_saved();
     phase_saved_delay();
+    phase_record_lag();
     phase_random(40);
     phase_abort();
     phase_bus_errors();

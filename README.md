@@ -125,12 +125,9 @@ found by review, with its reason.
   listed in `dv/coverage/known_misses.txt`: two context writes on one context
   in a cycle, and the encoder's record error codes, because
   `enc_record_errors` fails in its construction. The target still fails on
-  that run, on `bursts_wr` of the decoder, and on an exclusion in
-  `dv/coverage/job.excl` whose source line now occurs twice.
-- `bursts_wr` fails on the decoder: with B responses 3,000 cycles late, 7 of
-  16 completion records report 32 to 224 record bytes fewer than the job
-  wrote (job 25 reports 3696 where the model gives 3728). The record data
-  itself is exact.
+  that run. These figures predate the fixes to the decoder's record byte
+  count (`bursts_wr`) and to an exclusion whose source line occurred twice,
+  and the full target has not been run since.
 - `ErrLastPos` cannot be reached from a bitstream, because the last-position
   binarization bounds the position; the check stays as a guard and has no
   test.

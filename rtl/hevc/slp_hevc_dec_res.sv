@@ -72,6 +72,15 @@ module slp_hevc_dec_res
   logic [3:0] cmax;
   logic [2:0] fc;
   logic [3:0] fv;
+  logic [3:0] pat;
+  slp_rem_state_t rem_in;
+  slp_rem_fast_t rem_half;
+  logic rem_done_fast;
+  logic rem_err_fast;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // for checks only: the group's end state in one piece
+  slp_rem_state_t rem_whole;
+  /* verilator lint_on UNUSEDSIGNAL */
   slp_rem_plan_t plan_q;
   slp_rem_plan_t plan_d;
   logic hidden_q;
@@ -154,6 +163,37 @@ module slp_hevc_dec_res
   assign cmax = {log2_size, 1'b0} - 4'd1;
   assign fc = bin_res_i.count;
   assign fv = bin_res_i.value[3:0];
+  // The parse state is zero but for its done flag until the first remaining-level bin of
+  // a sub-block, as rem_start gives it, so only that flag needs the plan. This keeps
+  // the select off the other bits, which lead into the request's commit tables.
+  always_comb begin
+    rem_in = q.rem;
+    rem_in.done = q.rem_on ? q.rem.done : (plan_q.count == '0);
+  end
+  // the end of a group decides from the flags that the request side formed by pattern, so
+  // that the close of the sub-block does not wait for the parse
+  always_comb begin
+    rem_done_fast = rem_in.done;
+    rem_err_fast  = rem_in.err;
+    if (head_i.kind == DescRem && fc > head_i.skip && !rem_in.done) begin
+      rem_done_fast = head_i.done_mask[pat];
+      rem_err_fast  = head_i.err_mask[pat];
+    end
+  end
+
+  assign rem_whole = rem_pair(
+      rem_pair(rem_in, plan_q, head_i.skip, 3'd0, pat[1:0]), plan_q, head_i.skip, 3'd2, pat[3:2]
+  );
+
+  always_comb begin
+    case (fc)
+      3'd0: pat = 4'h0;
+      3'd1: pat = {3'b0, fv[0]};
+      3'd2: pat = {2'b0, fv[1:0]};
+      3'd3: pat = {1'b0, fv[2:0]};
+      default: pat = fv;
+    endcase
+  end
 
   always_comb begin
     logic [4:0] last_x;
@@ -193,6 +233,7 @@ module slp_hevc_dec_res
     finished = 1'b0;
     raw = '0;
     idx = '0;
+    rem_half = '0;
     alt_is_csbf = !q.in_sb;
 
     if (take_i && !err_q && !bin_res_i.dropped) begin
@@ -286,23 +327,34 @@ module slp_hevc_dec_res
           d.gt2_seen = 1'b1;
         end
         DescSign, DescRem: begin
-          d.rem = q.rem_on ? q.rem : rem_start(plan_q.count);
+          d.rem = rem_in;
           for (int b = 0; b < 4; b++) begin
-            if (3'(b) < fc) begin
-              if (head_i.kind == DescSign || 3'(b) < head_i.skip) begin
-                d.sign[d.sign_count[3:0]] = fv[b];
-                d.sign_count = d.sign_count + 5'd1;
-              end else begin
-                idx = d.rem.idx[3:0];
-                d.rem = rem_step(d.rem, plan_q, fv[b], finished, raw);
+            if (3'(b) < fc && (head_i.kind == DescSign || 3'(b) < head_i.skip)) begin
+              d.sign[d.sign_count[3:0]] = fv[b];
+              d.sign_count = d.sign_count + 5'd1;
+            end
+          end
+
+          // levels in two halves of two bins: the first from the registered state, the
+          // second from the request's state after the first two bins of this pattern
+          if (head_i.kind == DescRem) begin
+            rem_half = rem_fast_in(rem_in, plan_q);
+            for (int b = 0; b < 4; b++) begin
+              if (b == 2) begin
+                rem_half = rem_fast_in(head_i.grp_mid[pat[1:0]], plan_q);
+              end
+              if (3'(b) < fc && 3'(b) >= head_i.skip && !rem_half.st.done) begin
+                idx = rem_half.st.idx[3:0];
+                rem_half = rem_fast_step(rem_half, plan_q, fv[b], finished, raw);
                 d.rem_on = 1'b1;
                 if (finished) begin
                   d.rem_val[idx] = raw;
                 end
               end
             end
+            d.rem = rem_half.st;
           end
-          if (d.rem.err) begin
+          if (rem_err_fast) begin
             err_now  = 1'b1;
             err_code = ErrEgkPrefix;
           end
@@ -349,7 +401,7 @@ module slp_hevc_dec_res
       if (d.sig_count == '0) begin
         complete = 1'b1;
       end else if (gt_done_d && d.sign_count == d.sig_count - 5'(hidden_d) &&
-                   (plan_d.count == '0 || (d.rem_on && d.rem.done))) begin
+                   (plan_d.count == '0 || (d.rem_on && rem_done_fast))) begin
         complete = 1'b1;
       end
     end
@@ -402,7 +454,7 @@ module slp_hevc_dec_res
   assign rs_o.hidden = hidden_q;
   assign rs_o.gt_done = q.in_sb && gt_done_q;
   assign rs_o.plan = plan_q;
-  assign rs_o.rem = q.rem_on ? q.rem : rem_start(plan_q.count);
+  assign rs_o.rem = rem_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -431,6 +483,22 @@ module slp_hevc_dec_res
   end
 
   assign err_o.valid = err_now && !err_q;
+
+  `SLP_ASSERT(rem_zero_before_use, !q.rem_on |-> {1'b0, q.rem[$bits(slp_rem_state_t)-2:0]} == '0)
+
+  // the request side formed the group from the state that its result finds here
+  `SLP_ASSERT(
+      rem_group_source,
+      take_i && !err_q && !bin_res_i.dropped && head_i.kind == DescRem |-> head_i.grp_src == rem_in && head_i.grp_plan == plan_q)
+  `SLP_ASSERT(
+      rem_group_has_level_bin,
+      take_i && !err_q && !bin_res_i.dropped && head_i.kind == DescRem |-> fc > head_i.skip || rem_in.done)
+  `SLP_ASSERT(
+      rem_flags_by_pattern,
+      take_i && !err_q && !bin_res_i.dropped && head_i.kind == DescRem |-> rem_done_fast == rem_half.st.done && rem_err_fast == rem_half.st.err)
+  `SLP_ASSERT(
+      rem_group_whole,
+      take_i && !err_q && !bin_res_i.dropped && head_i.kind == DescRem |-> rem_half.st == rem_whole)
   assign err_o.code = err_code;
   assign idle_o = !q.active;
 

@@ -101,12 +101,21 @@ each with the target that measured it.
 Each line is a missed target, a failing or missing check, or a weakness
 found by review, with its reason.
 
-- Timing: `make synth` leaves -260 ps of worst setup slack at the slow corner
-  with ideal clocks in both builds (the layout estimate shows +9 ps for the
-  decoder and +56 ps for the encoder). The worst decoder path runs from the
-  engine's result register through the syntax port and the H.265 walk into
-  the next request's context read; registering the walk's request would cost
-  a cycle on every dependent group, so it has not been restructured yet.
+- Timing: `make synth` leaves -89.7 ps of worst setup slack at the slow
+  corner with ideal clocks in the decoder (-2,783 ps in total) and -46.5 ps in
+  the encoder, inside its arithmetic coder. The layout estimate meets the
+  clock in both (+8 ps and +32 ps). The failing decoder paths end in the
+  context stage and start at the H.265 request walk's phase register
+  (-89.7 ps), through the walk's choice among its candidate contexts, or at
+  the engine's result register (-74.7 ps, into the stage's next-mode and LPS
+  registers) (`doc/implementation.rst`).
+- `make mutants-equiv`: the proof that mutant M16 leaves `slp_hevc_dec_req`
+  unchanged at its ports does not pass on the restructured H.265 request
+  walk. With the candidate states, the pick and the request formed from it
+  left unmatched, eqy finds the partitions of `bin_req_valid_o` and of 48
+  bits of `u_req.desc_q` not equivalent, because those cut points depend on
+  the unmatched loop. The run was stopped after 16 minutes. No test kills
+  M16, so it is counted as equivalent without a passing proof.
 - Layout: `make pnr` takes the builds (over 200,000 cells each) unit by
   unit. Every unit routes without router DRC violations, but `slp_hevc_dec`
   misses setup at the slow corner by 10.9 ps (bin result to next bin

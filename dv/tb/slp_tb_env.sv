@@ -165,7 +165,7 @@ module slp_tb_env
       return ((bytes + BeatBytes - 1) / BeatBytes) * BeatBytes;
     endfunction
 
-    // the host's view after a reset of the engine: empty rings, no tables
+    // the host's view after a reset of the engine: empty rings, no tables, saved sets kept
     function void forget_jobs();
       jobs.delete();
       ctx_expect.delete();
@@ -174,7 +174,6 @@ module slp_tb_env
       submitted = 0;
       completed = 0;
       enabled   = 0;
-      model.reset();
       tb_top.u_syn.forget();
       tb_top.u_mem.clear_faults();
     endfunction
@@ -266,7 +265,6 @@ module slp_tb_env
         item.rsp = (job.model_result != null && i < job.model_result.rsp.size()) ? job.model_result.rsp[i] : '0;
         item.job_tag = job.tag();
         item.index = i;
-        item.settle = job.settle_at.exists(i) ? job.settle_at[i] : 0;
         if (job.expect_not_run) item.mode = RspMustAbort;
         else if (job.check_mode == JobExact) item.mode = RspExact;
         else item.mode = RspLenient;

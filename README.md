@@ -30,6 +30,10 @@ transform block through a syntax port, in slice order.
    +---------+
 ```
 
+Both variants instantiate `slp_core`, which holds the reset synchronizers,
+`slp_job`, `slp_err`, `slp_ctx` and `slp_nbr`. Only the engine, the syntax
+port, the bit stream unit and the two walks differ between them.
+
 ## Features
 
 - H.264 residual_block_cabac for categories 0 to 4 (4:2:0, frame and field),
@@ -42,8 +46,14 @@ transform block through a syntax port, in slice order.
   per cycle; encoder engine with two regular or four bypass bins per cycle
   and a bounded outstanding-bit counter.
 - A syntax port that carries every bin of the slice, I_PCM raw bits with
-  re-initialization, context snapshots for wavefront rows and dependent slice
-  segments, and parser aborts.
+  re-initialization, and parser aborts.
+- Saved context sets in memory: the wavefront and dependent-slice storage of
+  each job is written to addresses its descriptor gives, and any later job
+  may start from a saved set, so wavefronts, dependent slice segments ending
+  inside rows and jobs of many interleaved streams share one ring.
+- Bus buffers over 4,096 bits in the ASAP7 register-file macros behind a
+  two-port RAM wrapper, sized for eight bursts in flight at 100 cycles of
+  memory latency.
 - A descriptor ring of 16 jobs with prefetch, a completion ring, table images
   loaded by firmware (no table values in the RTL), and error containment per
   job: every decoder error of the statement of work is flagged and the next
@@ -67,8 +77,8 @@ make ci
 which runs `lint` (Verilator `-Wall` and slang on both builds), `elab`
 (synthesis reads both builds and refuses latches, loops and undriven or
 multiply driven nets), `test` (the reference model's self-test, every unit
-test and every top-level test of both variants in the simulator) and
-`mutants`. Other targets: `make coverage`, `make formal`, `make corrupt`
+test and every top-level test of both variants in the simulator), `formal`,
+`coverage` and `mutants`. Other targets: `make corrupt`
 (the full corruption campaign), `make synth`, `make pnr` and `make gate-sim`.
 Which tool runs each step, with versions, is in `tools/README.rst`.
 
@@ -152,5 +162,3 @@ found by review, with its reason.
   must pin-reset the engine and the interconnect before trusting later jobs.
 - 16-bit terminate and block counts of the completion record saturate on
   very large H.264 slices.
-- `rtl/hevc/slp_hevc_dec_req.sv` has about 800 lines, above the 600-line
-  split guide.

@@ -5,6 +5,9 @@
 # res, nx, hold_nx_q and the knowledge resets is left unmatched,
 # together with the reset of the wrapper, and is proved as one sequential partition
 # from reset by PDR. Every other net is matched by name and proved as a cut point.
+# The ports of the flattened form and context instances are other names of the loop's
+# nets and are left unmatched as well. A matched rst_ni of an instance would become a
+# free input, and the loop would then start from any state rather than from reset.
 
 [gold]
 read_slang -DSYNTHESIS -I gold gold/slp_pkg.sv gold/slp_hevc_pkg.sv gold/slp_hevc_dec_ctx.sv gold/slp_hevc_dec_form.sv gold/slp_hevc_dec_req.sv dec_req_reset_wrap.sv --top dec_req_reset_wrap
@@ -73,6 +76,16 @@ gold-nomatch u_req.res_reset
 gate-nomatch u_req.res_reset
 gold-nomatch u_req.apply_reset
 gate-nomatch u_req.apply_reset
+gold-nomatch u_req.g_form*
+gate-nomatch u_req.g_form*
+gold-nomatch u_req.form_*
+gate-nomatch u_req.form_*
+gold-nomatch u_req.g_ctx*
+gate-nomatch u_req.g_ctx*
+gold-nomatch u_req.cand_ctx
+gate-nomatch u_req.cand_ctx
+gold-nomatch u_req.cand_ok
+gate-nomatch u_req.cand_ok
 
 # initial values are kept (xprop off), so the wrapper's first cycle resets both copies
 [strategy pdr]

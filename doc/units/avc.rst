@@ -79,7 +79,10 @@ Decoder
 
 The decoder issues each request as soon as its fields are known and records
 what it was for in a queue of at most eight requests in flight. Results are
-taken in order while that queue is not empty. A request whose fields depend
+taken in order while that queue is not empty. The entry at the head is held
+in a register in front of the queue's storage, because the result decoding
+and the next request depend on it and the storage's read mux would otherwise
+sit on the path into the context stage. A request whose fields depend
 on a result is issued in the cycle that result arrives. Because a
 significance request covers both outcomes of the request before it, the map
 costs one cycle per list index at the engine's minimum latency, and a level

@@ -101,6 +101,18 @@ module slp_avc_dec
   slp_avc_desc_t desc_head;
   logic [DescCountW-1:0] desc_count;
   logic desc_room;
+  logic desc_clear;
+  logic desc_valid_q;
+  slp_avc_desc_t desc_head_q;
+  logic [DescCountW-1:0] desc_count_q;
+  logic [DescCountW-1:0] desc_count_d;
+  logic desc_few_q;
+  logic desc_two_q;
+  logic body_push;
+  logic body_room;
+  logic body_valid;
+  slp_avc_desc_t body_head;
+  logic [DescCountW-1:0] body_count;
 
   logic take_block;
   logic accept;
@@ -322,8 +334,7 @@ module slp_avc_dec
 
   // The request for list index pos_q is sent once the result two requests back is in
   // (the flag for pos_q 1). Only the previous request may then be in flight.
-  assign anchor_known = (desc_count <= DescCountW'(1)) ||
-      (desc_count == DescCountW'(2) && res_take);
+  assign anchor_known = desc_few_q || (desc_two_q && res_take);
   assign cbf_zero = (pos_q == 4'd1) && (store_cbf ? !bin_res_i.value[0] : !cbf_q);
 
   always_comb begin
@@ -558,20 +569,55 @@ module slp_avc_dec
   end
 
   // requests in flight
+  // The head descriptor sits in a register ahead of the queue, and the occupancy that the
+  // anchor check needs is kept as flags, because both steer the next request and neither the
+  // queue's read mux nor the count compare fit in front of the context read.
+  assign desc_clear = job_start_i || abort_i || halt_q;
+  assign desc_valid = desc_valid_q;
+  assign desc_head = desc_head_q;
+  assign desc_count = desc_count_q;
+  assign desc_room = (desc_count_q != DescCountW'(DescDepth));
+  assign body_push = desc_push && desc_valid_q && !(res_take && !body_valid);
+  assign desc_count_d = desc_count_q + DescCountW'(desc_push) - DescCountW'(res_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_valid_q <= 1'b0;
+      desc_head_q  <= '0;
+      desc_count_q <= '0;
+      desc_few_q   <= 1'b1;
+      desc_two_q   <= 1'b0;
+    end else if (desc_clear) begin
+      desc_valid_q <= 1'b0;
+      desc_count_q <= '0;
+      desc_few_q   <= 1'b1;
+      desc_two_q   <= 1'b0;
+    end else begin
+      desc_count_q <= desc_count_d;
+      desc_few_q   <= (desc_count_d <= DescCountW'(1));
+      desc_two_q   <= (desc_count_d == DescCountW'(2));
+      if (res_take || !desc_valid_q) begin
+        desc_valid_q <= body_valid || desc_push;
+        desc_head_q  <= body_valid ? body_head : desc_in;
+      end
+    end
+  end
+
+  // the body keeps one spare entry to stay a power of two deep
   slp_fifo #(
       .Width($bits(slp_avc_desc_t)),
       .Depth(DescDepth)
   ) u_desc (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (job_start_i || abort_i || halt_q),
-      .push_valid_i(desc_push),
-      .push_ready_o(desc_room),
+      .clear_i     (desc_clear),
+      .push_valid_i(body_push),
+      .push_ready_o(body_room),
       .push_data_i (desc_in),
-      .pop_valid_o (desc_valid),
-      .pop_ready_i (res_take),
-      .pop_data_o  (desc_head),
-      .count_o     (desc_count)
+      .pop_valid_o (body_valid),
+      .pop_ready_i (res_take && body_valid),
+      .pop_data_o  (body_head),
+      .count_o     (body_count)
   );
 
   // records
@@ -639,6 +685,11 @@ module slp_avc_dec
       res_take && desc_head.kind == DescUnary && !bin_res_i.dropped |-> pfx_q == 4'(AvcPrefixMax))
   `SLP_ASSERT(one_map_end, sig_ends |-> !ended_q)
   `SLP_ASSERT(map_in_list, sig_res |-> desc_head.slot < last_idx_q)
+  `SLP_ASSERT(desc_head_first, !desc_valid_q |-> !body_valid)
+  `SLP_ASSERT(desc_count_sum, desc_count_q == DescCountW'(desc_valid_q) + body_count)
+  `SLP_ASSERT(desc_body_room, body_push |-> body_room)
+  `SLP_ASSERT(desc_few_count, desc_few_q == (desc_count_q <= DescCountW'(1)))
+  `SLP_ASSERT(desc_two_count, desc_two_q == (desc_count_q == DescCountW'(2)))
   `SLP_ASSERT(block_in_idle, take_block |-> st_q == WalkIdle || done)
   `SLP_ASSERT_KNOWN(rec_valid_known, rec_valid_o)
 

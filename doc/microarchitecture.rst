@@ -476,5 +476,4 @@ Testbench probes
 The top-level testbench binds checkers to these nets of both top levels, so
 they keep their names: ``ctx_rd``, ``ctx_state``, ``ctx_wr``, ``job_start``,
 ``job_cfg``, ``job_active``, ``avc_done_valid``, ``hevc_done_valid``,
-``eng_rst_n``, and the stall causes ``stall_window``, ``stall_forward``,
-``bits_starved``, ``wait_mem``, ``wait_syn`` and ``stall_run``.
+``eng_rst_n`` and ``stall_cause``.

@@ -26,7 +26,6 @@ module slp_cabac_dec
   logic bin_res_valid;
   slp_bin_req_t avc_bin_req;
   slp_bin_req_t hevc_bin_req;
-  logic stall_forward;
   logic stall_init;
   slp_rec_beat_t avc_rec;
   logic avc_rec_valid;
@@ -154,7 +153,6 @@ module slp_cabac_dec
   assign sout_valid = 1'b0;
   assign overflow = 1'b0;
   assign units_wait = wait_syn || bits_starved;
-  assign stall_forward = stall_cause.forward;
 
   `SLP_ASSERT(one_walk_writes, !(avc_rec_valid && hevc_rec_valid))
   `SLP_ASSERT_KNOWN(syn_rsp_valid_known, syn_rsp_valid_o)

@@ -232,8 +232,9 @@ leave out the probes that reach into the RTL hierarchy.
 Results
 -------
 
-The synthesis figures below were measured on the RTL of commit a3ba4c0, the
-layout figures on commit 1ce3d14, with the constraints and scripts described
+The encoder's synthesis figures below were measured on the RTL of commit
+a3ba4c0 and the decoder's on commit ed1adc6 (``make synth-dec``), the layout
+figures on commit 1ce3d14, with the constraints and scripts described
 here, and the gate-level simulation on commit 6d19d63. The table of the H.265
 walks and the watchdog gives the figures of commits 1ce3d14 and efc2524.
 
@@ -247,27 +248,27 @@ Synthesis of the builds (``make synth``):
      - ``slp_cabac_enc``
      - Target
    * - cells
-     - 188,661
+     - 188,484
      - 142,300
      -
    * - registers
-     - 39,632
+     - 39,714
      - 32,601
      -
    * - cell area
-     - 28,793.0 um2
+     - 28,879.4 um2
      - 22,668.8 um2
      -
    * - slack by the layout estimate
-     - +17 ps
+     - +23 ps
      - +43 ps
      - 0 ps or more at 3,000 ps
    * - worst slack, ideal clocks (``wns.rpt``)
-     - -35.9 ps
+     - -68.2 ps
      - +63.3 ps
      - 0 ps or more
    * - total negative slack, ideal clocks (``tns.rpt``)
-     - -230.1 ps
+     - -1,361.7 ps
      - 0 ps
      - 0 ps
    * - macros
@@ -279,7 +280,7 @@ Synthesis of the builds (``make synth``):
      - none
      - none
 
-Named paths of the decoder (``make synth``), by ideal clocks:
+Named paths of the decoder (``make synth-dec``), by ideal clocks:
 
 .. list-table::
    :header-rows: 1
@@ -289,28 +290,35 @@ Named paths of the decoder (``make synth``), by ideal clocks:
      - Slack
      - Cells
    * - ``decision_loop``, ``two_bin_decision``
-     - ``u_arith.range_q[7]`` to ``u_arith.offset_q[3]``
-     - +258.4 ps
-     - 53
+     - ``u_arith.range_q[6]`` to ``u_arith.offset_q[5]``
+     - +286.5 ps
+     - 49
    * - ``context_read``
-     - ``u_ctx.u_active.states_q[847]`` to ``u_arith.u_ctx/a_row_q[49]``
-     - +1,538.9 ps
-     - 25
+     - ``u_ctx.u_active.states_q[1554]`` to ``u_arith.u_ctx/a_row_q[40]``
+     - +1,524.9 ps
+     - 24
    * - ``context_stage``
-     - ``u_avc.u_desc.rd_ptr_q[1]`` to ``u_arith.u_ctx/a_row_q[45]``
-     - -35.9 ps
-     - 52
+     - ``u_hevc.u_req.desc_q[290]`` to ``u_arith.u_ctx/a_row_q[40]``
+     - -68.2 ps
+     - 53
    * - ``bypass_commit``
-     - ``u_arith.used_q[3]`` to ``u_arith.u_ctx/a_row_q[45]``
-     - +100.6 ps
-     - 50
+     - ``u_arith.used_q[4]`` to ``u_arith.u_ctx/a_row_q[40]``
+     - +46.4 ps
+     - 49
 
-The two-bin decision loop meets the clock. The 11 failing endpoints are bits
+The two-bin decision loop meets the clock. The 54 failing endpoints are bits
 of the context stage's row register ``a_row_q``, and every one has its worst
-path from the H.264 walk's descriptor read pointer, through that walk's
-request, the port, the bank read and the row lookup. Of the endpoints whose
-worst path starts in the H.265 request walk, the worst has +79.9 ps. The bank
-read alone leaves 1.5 ns.
+path from the H.265 request walk's descriptor register ``u_hevc.u_req.desc_q``,
+through the port, the bank read and the row lookup. The H.264 walk holds its
+head descriptor and its queue occupancy flags in registers, and none of the
+200 worst endpoints has its worst path from that walk. The bank read alone
+leaves 1.5 ns.
+
+The worst slack with ideal clocks moves by tens of picoseconds with changes
+elsewhere in the design. Commit 7e85e27, with the same H.264 walk on the
+earlier job unit, met the clock with +20.7 ps. Commit c5246de, with the
+current job unit and the earlier walk, left -166.2 ps, with its worst paths
+from the bypass bin count ``u_arith.used_q``.
 
 Setup paths of the H.265 walks and the watchdog (``make synth``), worst slack
 with ideal clocks, before (commit 1ce3d14) and after (commit efc2524):

@@ -111,13 +111,13 @@ each with the target that measured it.
 Each line is a missed target, a failing or missing check, or a weakness
 found by review, with its reason.
 
-- Timing: `make synth` leaves -35.9 ps of worst setup slack at the slow
-  corner with ideal clocks in the decoder (-230 ps in total, 11 endpoints).
-  The encoder meets the clock (+63.3 ps). The layout estimate meets the
-  clock in both (+17 ps and +43 ps). The failing decoder paths start at the
-  H.264 walk's descriptor read pointer and end in the context stage's row
-  register, through the walk's request, the port, the bank read and the row
-  lookup (`doc/implementation.rst`).
+- Timing: `make synth-dec` leaves -68.2 ps of worst setup slack at the slow
+  corner with ideal clocks in the decoder (-1,362 ps in total, 54
+  endpoints). The encoder meets the clock (+63.3 ps, `make synth`). The
+  layout estimate meets the clock in both (+23 ps and +43 ps). The failing
+  decoder paths start at the H.265 request walk's descriptor register and
+  end in the context stage's row register, through the port, the bank read
+  and the row lookup (`doc/implementation.rst`).
 - `make mutants-equiv`: the proof that mutant M16 leaves `slp_hevc_dec_req`
   unchanged at its ports does not pass on the restructured H.265 request
   walk. With the candidate states, the pick and the request formed from it

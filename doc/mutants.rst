@@ -78,8 +78,8 @@ when eqy passes, together with the date and a digest of the table row, the
 proof folder and the listed sources. ``make mutants`` reports a survivor as
 equivalent only when the recorded digest equals that of the current files,
 so a proof that failed, was stopped or predates a change of its RTL does not
-count. Note that the proofs take several minutes each and run outside
-``make ci``.
+count. The proofs are long (M16 had not ended after 18 minutes) and run
+outside ``make ci``.
 
 A survivor that can be neither killed nor proved is waived in
 ``dv/mutants/waivers.tsv`` with its reason. At most two rows may be waived.
@@ -243,23 +243,22 @@ idle while a block is under way.
 M16 sets ``ky_term_q`` at reset instead of clearing it. The flag is read only
 in the last-position phase, and every block enters that phase through a
 block start that clears it, as does a flush, so no test can see the fault.
-It was proved equivalent with eqy on the earlier request walk. The walk was
-then restructured into registered candidate states and a late pick, and the
-proof no longer passes. Its loop (``seq_q``, the candidates, the pick and the
-request formed from it) is left unmatched, but nets of the loop that stay
-matched become free cut points, for example the ports of
-``slp_hevc_dec_form`` (``seq_i``, ``res_reset_i``, ``want_o``), ``hold_q``
-and ``hold_reset_q``. A cut point ``hold_reset_q`` can then move the walk into
-a new block without clearing the flag, which the design never does, and eqy
-finds the partition of ``bin_req_valid_o`` unequal (an earlier run also
-reported 48 bits of ``desc_q``). Leaving every net of ``slp_hevc_dec_req``
-unmatched, so that the module is one partition, avoids the cut points, but
-that proof did not end within 25 minutes. M16 is therefore waived, and
-``make mutants-equiv`` fails until its proof is reworked.
+It was proved equivalent with eqy on the earlier request walk, but that
+proof no longer passed once the walk was restructured into registered
+candidate states and a late pick. The loop that carries the argument
+(``seq_q``, the candidates, the pick and the requests formed from them) was
+left unmatched, while the ports of the flattened form and context instances,
+which are other names of the loop's nets, stayed matched. Their ``rst_ni``
+became a free cut point, so the loop started from any state rather than from
+reset, and eqy found the partition of ``bin_req_valid_o`` unequal (an earlier
+run also reported 48 bits of ``desc_q``). Those ports are now left unmatched
+too.
 
-The proof was last run on 2026-12-20 against the current request walk. It
-reported the partition of ``bin_req_valid_o`` unequal after two minutes and
-was stopped after five, with 330 partitions proved.
+M16 stays waived until the reworked proof is recorded as passing. The proof
+was last run on 2026-12-20 on the current RTL, with two jobs. After 18
+minutes it had proved 449 of its 2,519 partitions, among them
+``bin_req_valid_o``, and found none unequal, when the proof tool crashed
+because the disk had filled up. Its work folder takes about 1.7 GB.
 
 Removed rows and later draws
 ----------------------------
@@ -271,8 +270,9 @@ The refactoring of the RTL into a shared core, a shared syntax port front
 end, a shared write burst issuer and split files left the text of every
 other row in place, so no further row was removed. The rows of M02, M09 and
 M12 were updated when their lines moved into ``slp_avc_dec_req``,
-``slp_hevc_dec_form`` and ``slp_axi_report``. The owed-beat reset of M22 moved with
-the burst issuer into ``slp_axi_wr_issue``, and its row now names that file.
+``slp_hevc_dec_form`` and ``slp_axi_report``. The owed-beat reset of M22
+moved with the burst issuer into ``slp_axi_wr_issue``, and its row now names
+that file.
 Every row's line number was brought up to date. This matters for M04 and
 M22, whose text also appears elsewhere in their old files, where the nearest
 match would have been a different statement (a reset branch).

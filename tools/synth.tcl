@@ -1,6 +1,6 @@
 # synthesis of one shipped build or one unit at the slow corner
-# argv: top file_list sdc out_dir ?keep_modules? ?checks?
-lassign $argv top file_list sdc out_dir keep_modules checks
+# argv: top file_list sdc out_dir ?keep_modules? ?checks? ?mode?
+lassign $argv top file_list sdc out_dir keep_modules checks mode
 set platform_dir $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform_dir/lib/NLDM
 set vt RVT
@@ -31,8 +31,13 @@ if {[info exists ::env(SYNTH_THREADS)]} {
 set_design_rules -same_polarity
 set_reset_inputs rst_ni
 
-# small combinational units stay modules so that the timing report can name them
-if {$keep_modules ne ""} {
+# Mode units only counts cells by the unit that holds them. Every module is kept
+# with logic optimised over its borders, which leaves the totals of the flat run,
+# and no netlist is written.
+if {$mode eq "units"} {
+  set_keep_hierarchy -all -across
+} elseif {$keep_modules ne ""} {
+  # small combinational units stay modules so that the timing report can name them
   set_keep_hierarchy -in_place {*}$keep_modules
 }
 
@@ -55,6 +60,13 @@ foreach dir $incdirs { lappend include_args -include $dir }
 read_rtl -top $top {*}$include_args $sources
 read_sdc $sdc
 file mkdir $out_dir
+
+if {$mode eq "units"} {
+  synthesize -effort 2
+  source [file dirname [info script]]/units.tcl
+  write_unit_report $out_dir/units.rpt
+  exit 0
+}
 synthesize -effort 2 -stages $out_dir/stages
 
 report_results > $out_dir/results.rpt

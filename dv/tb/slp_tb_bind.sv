@@ -2,6 +2,8 @@
 
 module slp_tb_bind;
 
+  // probes reach into the RTL hierarchy, which a netlist does not have
+`ifndef SLP_GATES
   bind `SLP_TB_DUT slp_tb_ctx_probe u_ctx_probe (
       .clk_i       (clk_i),
       .rst_ni      (eng_rst_n),
@@ -37,6 +39,7 @@ module slp_tb_bind;
       .wait_mem_i  (wait_mem),
       .wait_syn_i  (wait_syn)
   );
+`endif
 `endif
 
 endmodule

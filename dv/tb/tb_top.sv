@@ -235,6 +235,32 @@ module tb_top;
             ));
   end
 
+`ifdef SLP_GATES
+  // A netlist starts with every register unknown, so once the first reset edge has
+  // passed an unknown control output means a register that the reset does not reach.
+  logic [8:0] control_outputs;
+
+  assign control_outputs = {
+    pready, arvalid, awvalid, wvalid, rready, bready, syn_req_ready, syn_rsp_valid, irq
+  };
+
+  control_outputs_known :
+  assert property (@(posedge clk_i) cycle > 0 |-> !$isunknown(control_outputs))
+  else
+    fail($sformatf(
+         "control outputs unknown: pready %b arvalid %b awvalid %b wvalid %b rready %b bready %b syntax ready %b response valid %b irq %b",
+         pready,
+         arvalid,
+         awvalid,
+         wvalid,
+         rready,
+         bready,
+         syn_req_ready,
+         syn_rsp_valid,
+         irq
+         ));
+`endif
+
   // AXI attributes, IDs and the ready signals of the response channels
 `ifdef SLP_ENC
   localparam logic [15:0] ReadIds = 16'h000B;

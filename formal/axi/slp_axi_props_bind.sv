@@ -215,4 +215,6 @@ module slp_axi_props
 
 endmodule
 
+`ifndef SLP_GATES
 bind slp_axi slp_axi_props u_axi_props (.*);
+`endif

@@ -150,4 +150,6 @@ module slp_ctx_props
 
 endmodule
 
+`ifndef SLP_GATES
 bind slp_ctx slp_ctx_props u_ctx_props (.*);
+`endif

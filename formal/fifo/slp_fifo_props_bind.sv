@@ -75,9 +75,11 @@ module slp_fifo_props #(
 
 endmodule
 
+`ifndef SLP_GATES
 bind slp_fifo slp_fifo_props #(
     .Width(Width),
     .Depth(Depth)
 ) u_fifo_props (
     .*
 );
+`endif

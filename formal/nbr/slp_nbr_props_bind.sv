@@ -140,4 +140,6 @@ module slp_nbr_props
 
 endmodule
 
+`ifndef SLP_GATES
 bind slp_nbr slp_nbr_props u_nbr_props (.*);
+`endif

@@ -169,4 +169,6 @@ module slp_port_dec_props
 
 endmodule
 
+`ifndef SLP_GATES
 bind slp_port_dec slp_port_dec_props u_port_dec_props (.*);
+`endif

@@ -142,13 +142,24 @@ module slp_test_func;
     return unit;
   endfunction
 
-  // random jobs of both standards with random bus and port timing
+  // random jobs of both standards, or of one with +STD=avc or +STD=hevc, with random
+  // bus and port timing
   task automatic random();
     slp_job scripts[$];
     int unsigned count;
+    string standard;
     count = (job_count != 0) ? job_count : 30;
+    if (!$value$plusargs("STD=%s", standard)) standard = "both";
+    if (!(standard inside {"both", "avc", "hevc"}))
+      fail($sformatf("no standard named %s", standard));
     tb_top.u_env.start();
-    for (int unsigned i = 0; i < count; i++) scripts.push_back(gen().random_job());
+    for (int unsigned i = 0; i < count; i++) begin
+      case (standard)
+        "avc":   scripts.push_back(gen().avc_job());
+        "hevc":  scripts.push_back(gen().hevc_job());
+        default: scripts.push_back(gen().random_job());
+      endcase
+    end
     run_scripts(scripts);
   endtask
 

@@ -10,10 +10,14 @@ SYN_KEEP_slp_arith_dec := $(SYN_KEEP_dec)
 # a build past 40,000 cells is laid out unit by unit; shared units once
 PNR_UNITS_common := slp_job slp_err slp_ctx slp_nbr
 PNR_UNITS_dec := slp_bits_dec slp_arith_dec slp_port_dec slp_avc_dec slp_hevc_dec
-PNR_UNITS_enc := slp_bits_enc slp_arith_enc slp_port_enc slp_avc_enc slp_hevc_enc
-PNR_UNITS := $(PNR_UNITS_common) $(PNR_UNITS_dec) $(PNR_UNITS_enc)
+PNR_UNITS_enc := slp_job_rin slp_bits_enc slp_arith_enc slp_port_enc slp_avc_enc slp_hevc_enc
 
-unit_list = $(if $(filter %_enc,$(1)),$(RTL_F_enc),$(RTL_F_dec))
+# the H.265 encoder walk is also laid out and proved in its two halves
+PNR_HALVES := slp_hevc_enc_prep slp_hevc_enc_emit
+PNR_UNITS := $(PNR_UNITS_common) $(PNR_UNITS_dec) $(PNR_UNITS_enc) $(PNR_HALVES)
+
+# a unit takes the decoder list if that list holds its file
+unit_list = $(if $(shell grep -l '/$(1)\.sv$$' $(RTL_F_dec)),$(RTL_F_dec),$(RTL_F_enc))
 
 .PHONY: synth synth-unit pnr gate-sim
 
@@ -28,6 +32,10 @@ synth-%:
 	@$(call SYNTH_SUMMARY,$(BUILD)/synth/$*)
 	@cat $(BUILD)/synth/$*/macros.rpt
 	@$(call SYNTH_PATHS,$(BUILD)/synth/$*)
+	SYNTH_THREADS=$(JOBS) $(SYNTH_CMD) $(TOP_$*) $(RTL_F_$*) $(SYN_SDC) $(BUILD)/synth/$*/units \
+	  "" $(SYN_CHECKS) units > $(BUILD)/synth/$*/units.log 2>&1 \
+	  || { tail -30 $(BUILD)/synth/$*/units.log; echo "FAIL synth $*: area by unit"; exit 1; }
+	@cat $(BUILD)/synth/$*/units/units.rpt
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit needs UNIT=module"; exit 1; }
@@ -57,14 +65,24 @@ pnr-%:
 	$(call PNR_SCRIPT,$(CURDIR)/pnr/signoff.tcl) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
 	  WORK_HOME=$(abspath $(BUILD)/pnr/$*/flow) DESIGN_NAME=$* \
 	  PNR_NETLIST=$(abspath $(BUILD)/pnr/$*/synth/$*.v) SIGNOFF_DIR=$(abspath $(BUILD)/pnr/$*/signoff) \
-	  > $(BUILD)/pnr/$*/signoff.log 2>&1; \
-	  status=$$?; cat $(BUILD)/pnr/$*/signoff/signoff.rpt; test $$status -eq 0 \
-	  || { echo "FAIL pnr $*: sign-off"; exit 1; }
-	$(call EQUIV_RUN,$(abspath $(BUILD)/pnr/$*/equiv),$*,$(abspath $(BUILD)/pnr/$*/synth/ref/$*.ref.v),$(abspath $(BUILD)/pnr/$*/flow/results/asap7/$*/base/6_final.v),$(abspath $(BUILD)/pnr/$*/synth/stages)) \
-	  || { tail -5 $(BUILD)/pnr/$*/equiv/run.log; echo "FAIL pnr $*: equivalence"; exit 1; }
-	@{ echo "pnr $*: pass"; $(call SYNTH_SUMMARY,$(BUILD)/pnr/$*/synth); \
-	   cat $(BUILD)/pnr/$*/signoff/signoff.rpt; $(call EQUIV_SUMMARY,$(BUILD)/pnr/$*/equiv); } \
-	  > $(BUILD)/pnr/$*/summary.txt
+	  > $(BUILD)/pnr/$*/signoff.log 2>&1; echo $$? > $(BUILD)/pnr/$*/signoff.status
+	@cat $(BUILD)/pnr/$*/signoff/signoff.rpt
+	@$(MAKE) --no-print-directory pnr-equiv-$*
+
+# The proof of a routed unit runs whatever its timing gave, so that every unit
+# ends with an answer. The unit passes only if both passed.
+pnr-equiv-%:
+	@test -f $(BUILD)/pnr/$*/signoff.status || { echo "FAIL pnr $*: no layout, run make pnr-$*"; exit 1; }
+	@$(call EQUIV_RUN,$(abspath $(BUILD)/pnr/$*/equiv),$*,$(abspath $(BUILD)/pnr/$*/synth/ref/$*.ref.v),$(abspath $(BUILD)/pnr/$*/flow/results/asap7/$*/base/6_final.v),$(abspath $(BUILD)/pnr/$*/synth/stages)); \
+	  echo $$? > $(abspath $(BUILD)/pnr/$*/equiv.status)
+	@signoff=$$(cat $(BUILD)/pnr/$*/signoff.status); equiv=$$(cat $(BUILD)/pnr/$*/equiv.status); \
+	  if [ "$$signoff" = 0 ] && [ "$$equiv" = 0 ]; then verdict=pass; else verdict=fail; fi; \
+	  { echo "pnr $*: $$verdict (sign-off exit $$signoff, equivalence exit $$equiv)"; \
+	    $(call SYNTH_SUMMARY,$(BUILD)/pnr/$*/synth); cat $(BUILD)/pnr/$*/signoff/signoff.rpt; \
+	    $(call EQUIV_SUMMARY,$(BUILD)/pnr/$*/equiv) || echo "equivalence: no verdict in the log"; } \
+	  > $(BUILD)/pnr/$*/summary.txt; \
+	  head -1 $(BUILD)/pnr/$*/summary.txt; tail -1 $(BUILD)/pnr/$*/summary.txt; \
+	  test $$verdict = pass
 
 # a whole build laid out and timed at both corners, for the paths between units;
 # its equivalence is proved unit by unit
@@ -87,19 +105,45 @@ pnr-build-%:
 	@{ echo "pnr-build $*: pass"; $(call SYNTH_SUMMARY,$(BUILD)/pnr/build_$*/synth); \
 	   cat $(BUILD)/pnr/build_$*/signoff/signoff.rpt; } > $(BUILD)/pnr/build_$*/summary.txt
 
-# the synthesized netlist of each build runs one top-level test from unknown
-# register values; SLP_GATES leaves out the testbench probes into the RTL hierarchy
-GATE_TEST ?= smoke
+# The synthesized netlist of each build runs the smoke test and a random job mix of
+# each standard from unknown register values. SLP_GATES leaves out the testbench
+# probes into the RTL hierarchy and checks that the control outputs stay known.
+GATE_RUNS := smoke random_avc random_hevc
+GATE_TEST_smoke := smoke
+GATE_TEST_random_avc := random
+GATE_TEST_random_hevc := random
+GATE_ARGS_random_avc := +STD=avc
+GATE_ARGS_random_hevc := +STD=hevc
+GATE_RESULTS := $(foreach v,$(VARIANTS),$(addprefix $(BUILD)/gate_sim/$(v)/,$(addsuffix .res,$(GATE_RUNS))))
+.SECONDARY: $(GATE_RESULTS)
 
 gate-sim: $(addprefix gate-sim-,$(VARIANTS))
+	@dv/tests/summary.sh $(GATE_RESULTS)
 
 gate-sim-%: synth-%
-	@test -n "$(TB_FILES)" || { echo "FAIL gate-sim $*: no testbench list from dv/tb.mk"; exit 1; }
-	@mkdir -p $(BUILD)/gate_sim/$*
-	timeout $(TB_TIME_LIMIT) $(GATE_SIM_RUN) $(TB_DEFINE_$*) +define+SLP_GATES $(TB_INCS) \
-	  $(filter %_pkg.sv,$(shell cat $(RTL_F_$*))) $(BUILD)/synth/$*/$(TOP_$*).v \
-	  $(GATE_CELL_MODELS) -f rtl/sim_models.f $(TB_FILES) $(TB_C) --top tb_top \
-	  +TEST=$(GATE_TEST) +SEED=$(TB_SEED) > $(BUILD)/gate_sim/$*/run.log 2>&1 \
-	  && grep -qx "PASS $(GATE_TEST)" $(BUILD)/gate_sim/$*/run.log \
-	  || { tail -30 $(BUILD)/gate_sim/$*/run.log; echo "FAIL gate-sim $*"; exit 1; }
-	@echo "PASS gate-sim $* $(GATE_TEST)"
+	@rm -f $(BUILD)/gate_sim/$*/*.res
+	@$(MAKE) --no-print-directory gate-runs-$*
+
+gate-runs-%: $(foreach r,$(GATE_RUNS),$(BUILD)/gate_sim/%/$(r).res)
+	@cat $^
+
+# a run passes on its PASS line and a clean exit, like a top-level test
+define gate_sim_rules
+$(BUILD)/gate_sim/$(1)/%.res:
+	@test -n "$$(TB_FILES)" || { echo "FAIL gate-sim $(1): no testbench list from dv/tb.mk"; exit 1; }
+	@test -f $(BUILD)/synth/$(1)/$$(TOP_$(1)).v || { echo "FAIL gate-sim $(1): no netlist, run make synth"; exit 1; }
+	@mkdir -p $$(dir $$@)
+	@( timeout $$(TB_TIME_LIMIT) $$(GATE_SIM_RUN) $$(TB_DEFINE_$(1)) +define+SLP_GATES $$(TB_INCS) \
+	  $$(filter %_pkg.sv,$$(shell cat $$(RTL_F_$(1)))) $(BUILD)/synth/$(1)/$$(TOP_$(1)).v \
+	  $$(GATE_CELL_MODELS) -f rtl/sim_models.f $$(TB_FILES) $$(TB_BINDS_$(1)) $$(TB_C) --top tb_top \
+	  +TEST=$$(GATE_TEST_$$*) +SEED=$$(TB_SEED) $$(GATE_ARGS_$$*); echo "exit status $$$$?" ) \
+	  > $$(@:.res=.log) 2>&1; \
+	  if grep -qx "PASS $$(GATE_TEST_$$*)" $$(@:.res=.log) && grep -qx 'exit status 0' $$(@:.res=.log); then \
+	    echo "PASS $$*" > $$@; \
+	  else \
+	    line=$$$$(grep -E '^FAIL ' $$(@:.res=.log) | tail -1); \
+	    echo "FAIL $$*: $$$${line:-no result, crashed or timed out} [netlist $(1)]" > $$@; \
+	  fi; cat $$@
+endef
+
+$(foreach v,$(VARIANTS),$(eval $(call gate_sim_rules,$(v))))

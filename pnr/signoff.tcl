@@ -65,7 +65,17 @@ if {![file exists $drc_file]} {
 }
 judge $fh "router drc violations" $drc_count max 0
 
-puts $fh "cells [llength [get_cells *]]"
+# cells without fill, decap and tap cells
+set logic_cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {![$master isFiller] && ![string match "*WELLTAP" [$master getType]] &&
+      ![string match "ENDCAP*" [$master getType]]} {
+    incr logic_cells
+  }
+}
+puts $fh "cells $logic_cells"
+puts $fh "cells with fill and tap cells [llength [get_cells *]]"
 puts $fh "failures $failures"
 close $fh
 

@@ -16,6 +16,7 @@ module slp_tb_syn_driver
   slp_syn_item_t wait_q[$];
   slp_syn_item_t current;
   int unsigned gap = 0;
+  int unsigned quiet = 0;
   slp_rng rng = new(64'h5E7);
 
   // job state of the lenient check: after an abort or an end, only aborts follow
@@ -33,11 +34,20 @@ module slp_tb_syn_driver
   longint unsigned begin_cycle[int unsigned];
   longint unsigned end_cycle[int unsigned];
   slp_syn_rsp_t last_rsp;
+
+  // acceptance and response cycles of every request, by job tag and index, when asked
+  bit record_times = 0;
+  longint unsigned accept_at[longint unsigned];
+  longint unsigned answer_at[longint unsigned];
   int unsigned status_count[3] = '{0, 0, 0};
   int unsigned op_count[int unsigned];
 
   function automatic void seed(longint unsigned value);
     rng = new(value ^ 64'h5151);
+  endfunction
+
+  function automatic longint unsigned time_key(int unsigned job_tag, int unsigned index);
+    return (longint'(job_tag) << 32) | longint'(index);
   endfunction
 
   function automatic void push(slp_syn_item_t item);
@@ -154,12 +164,14 @@ module slp_tb_syn_driver
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       req_valid_o <= 0;
-      gap = 0;
+      gap   = 0;
+      quiet = 0;
     end else begin
       if (req_valid_o && req_ready_i) begin
         wait_q.push_back(current);
         accepted++;
         last_accept_cycle = cycle;
+        if (record_times) accept_at[time_key(current.job_tag, current.index)] = cycle;
         if (current.req.op == SynBegin) begin
           if (!seen_begin) first_begin_cycle = cycle;
           seen_begin = 1;
@@ -172,10 +184,15 @@ module slp_tb_syn_driver
         if (gap != 0) begin
           gap--;
           req_valid_o <= 0;
+        end else if (send_q.size() != 0 && send_q[0].settle != 0 &&
+                     (wait_q.size() != 0 || quiet < send_q[0].settle)) begin
+          quiet = (wait_q.size() != 0) ? 0 : quiet + 1;
+          req_valid_o <= 0;
         end else if (send_q.size() != 0) begin
           current = send_q.pop_front();
           req_o <= current.req;
           req_valid_o <= 1;
+          quiet = 0;
         end else begin
           req_valid_o <= 0;
         end
@@ -197,6 +214,7 @@ module slp_tb_syn_driver
         end else begin
           item = wait_q.pop_front();
           check_rsp(item, rsp_i);
+          if (record_times) answer_at[time_key(item.job_tag, item.index)] = cycle;
           if (rsp_i.status <= RspEnded) status_count[rsp_i.status]++;
           op_count[int'(rsp_i.op)] = op_count.exists(int'(rsp_i.op)) ?
               op_count[int'(rsp_i.op)] + 1 : 1;

@@ -24,6 +24,17 @@ package slp_pkg;
   localparam int unsigned InitStatesPerCycle = 8;
   localparam int unsigned StatesPerBeat = BeatBytes;
 
+  // extended table row: a state's LPS ranges, those of both successors, and the successors
+  typedef logic [3:0][LpsW-1:0] slp_lps_quad_t;
+
+  typedef struct packed {
+    slp_lps_quad_t lps;
+    slp_lps_quad_t lps_mps;
+    slp_lps_quad_t lps_lps;
+    logic [PStateW-1:0] next_mps;
+    logic [PStateW-1:0] next_lps;
+  } slp_ext_row_t;
+
   // jobs
   localparam int unsigned JobRing = 16;
   localparam int unsigned RingPtrW = 5;
@@ -553,10 +564,11 @@ package slp_pkg;
   localparam int unsigned RdTable = 1;
   localparam int unsigned RdSlice = 2;
   localparam int unsigned RdRecord = 3;
-  localparam int unsigned WrStreams = 3;
+  localparam int unsigned WrStreams = 4;
   localparam int unsigned WrRecord = 0;
   localparam int unsigned WrSlice = 1;
   localparam int unsigned WrCmpl = 2;
+  localparam int unsigned WrSnap = 3;
 
   typedef struct packed {
     logic [AddrW-1:0] addr;

@@ -67,8 +67,12 @@ file mkdir $out_dir
 
 if {$mode eq "units"} {
   synthesize -effort 2
+  set unit_wrappers {}
+  if {$checks ne ""} {
+    source $checks
+  }
   source [file dirname [info script]]/units.tcl
-  write_unit_report $out_dir/units.rpt
+  write_unit_report $out_dir/units.rpt $unit_wrappers
   exit 0
 }
 synthesize -effort 2 -stages $out_dir/stages

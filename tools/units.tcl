@@ -1,33 +1,29 @@
 # cells, registers, macros and area of each instance below the top
 
-proc unit_of {name depth} {
+# the unit of a cell: its first instance, or the second below a wrapper
+proc unit_of {name wrappers} {
   set parts [split $name "./"]
-  if {[llength $parts] <= $depth} { return "(top)" }
-  return [join [lrange $parts 0 [expr {$depth - 1}]] /]
+  if {[llength $parts] <= 1} { return "(top)" }
+  set first [lindex $parts 0]
+  if {$first in $wrappers} {
+    if {[llength $parts] <= 2} { return "$first/(top)" }
+    return "$first/[lindex $parts 1]"
+  }
+  return $first
 }
 
-proc write_unit_report {file} {
+proc write_unit_report {file {wrappers {}}} {
   set registers [dict create]
   foreach cell [all_registers -cells] {
     dict set registers [get_full_name $cell] 1
   }
   set cells [get_cells *]
 
-  # a top that only wraps one core is reported by the units inside that core
-  set depth 1
-  set counts [dict create]
-  foreach cell $cells {
-    dict incr counts [unit_of [get_full_name $cell] 1]
-  }
-  dict for {unit count} $counts {
-    if {$unit ne "(top)" && $count > 0.9 * [llength $cells]} { set depth 2 }
-  }
-
   set units [dict create]
   set total [dict create cells 0 registers 0 macros 0 area 0.0]
   foreach cell $cells {
     set name [get_full_name $cell]
-    set unit [unit_of $name $depth]
+    set unit [unit_of $name $wrappers]
     if {![dict exists $units $unit]} {
       dict set units $unit [dict create cells 0 registers 0 macros 0 area 0.0]
     }

@@ -19,6 +19,9 @@ dict set paths slp_arith_dec {
   bypass_commit {-through {u_bypass/*}}
 }
 
+# instances that only wrap units; the area by unit reports the units inside them
+set unit_wrappers {u_core}
+
 # every macro of a build, as instance pattern and cell; nothing else may be one
 # bus buffers are given as stream path, cell and column count, one macro per column;
 # ? stands for each bracket of an index, which string match would read as a set

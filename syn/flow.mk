@@ -10,7 +10,7 @@ SYN_KEEP_slp_arith_dec := $(SYN_KEEP_dec)
 # a build past 40,000 cells is laid out unit by unit; shared units once
 PNR_UNITS_common := slp_job slp_err slp_ctx slp_nbr
 PNR_UNITS_dec := slp_bits_dec slp_arith_dec slp_port_dec slp_avc_dec slp_hevc_dec
-PNR_UNITS_enc := slp_job_rin slp_bits_enc slp_arith_enc slp_port_enc slp_avc_enc slp_hevc_enc
+PNR_UNITS_enc := slp_bits_enc slp_arith_enc slp_port_enc slp_avc_enc slp_hevc_enc
 
 # the H.265 encoder walk is also laid out and proved in its two halves
 PNR_HALVES := slp_hevc_enc_prep slp_hevc_enc_emit

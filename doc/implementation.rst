@@ -57,7 +57,7 @@ Synthesis
 
 ``make synth`` synthesizes ``slp_cabac_dec`` and ``slp_cabac_enc`` from
 ``rtl/slp_cabac_dec.f`` and ``rtl/slp_cabac_enc.f``, and ``make synth-unit
-UNIT=name`` synthesizes one unit from the file list of its variant. Synthesis
+UNIT=name`` synthesizes one unit from the file list that holds it. Synthesis
 reads the slow-corner RVT libraries and the macro models (``fakeram7_256x32``,
 ``fakeregfile_32x46``, ``fakeregfile_128x64``), bars the
 cells that the layout platform bars, and keeps every register in the polarity
@@ -67,6 +67,14 @@ RTL. In the decoder, ``slp_arith_pair_dec``,
 that the timing report can name paths through them. An array over 4,096 bits
 that is not behind ``slp_ram_1p`` or ``slp_ram_2p`` stops the run, and so does
 a flop array over 4,096 bits in ``memories.rpt``.
+
+A second pass of ``make synth`` synthesizes each build again with every module
+kept and logic optimised over the module borders, and counts cells, registers,
+macros and area by the instance below the top that holds them. It writes no
+netlist. Its totals differ from those of the flat netlist by up to 8 % of the
+cells, because the kept borders change some choices, and logic that the
+optimisation moved over a border is counted in the row of the top. Where the top only wraps one
+core instance, the rows are the instances inside that core.
 
 .. list-table::
    :header-rows: 1
@@ -89,6 +97,8 @@ a flop array over 4,096 bits in ``memories.rpt``.
      - arrays built from registers, macros and the macro check
    * - ``unit_paths.rpt``
      - the worst path into each instance below the top
+   * - ``units/units.rpt``
+     - cells, registers, macros and area of each instance below the top
    * - ``<top>.v``, ``ref/``, ``stages/``
      - netlist, reference for the equivalence check and its hints
 
@@ -136,9 +146,11 @@ cells, over the 40,000 at which a block may be split. Every unit is
 synthesized alone, laid out by the stock OpenROAD-flow-scripts with
 ``pnr/config.mk`` and ``syn/slp_cabac.sdc``, timed at both corners by
 ``pnr/signoff.tcl`` and then proved equal to its RTL (``make pnr-<unit>``).
-Each build is then synthesized, laid out and timed whole with the same config
-and constraints (``make pnr-build-dec``, ``make pnr-build-enc``), so the paths
-between units are timed after routing too.
+The proof runs even when the timing of the unit failed, so that every unit
+ends with an answer to both, and ``make pnr-equiv-<unit>`` repeats the proof
+alone on the last layout. Each build is then synthesized, laid out and timed
+whole with the same config and constraints (``make pnr-build-dec``, ``make
+pnr-build-enc``), so the paths between units are timed after routing too.
 
 .. list-table::
    :header-rows: 1
@@ -153,11 +165,20 @@ between units are timed after routing too.
    * - ``slp_bits_enc``, ``slp_arith_enc``, ``slp_port_enc``,
        ``slp_avc_enc``, ``slp_hevc_enc``
      - encoder
+   * - ``slp_hevc_enc_prep``, ``slp_hevc_enc_emit``
+     - encoder, the two halves of ``slp_hevc_enc`` again on their own
+
+``slp_hevc_enc`` is laid out whole and in its two halves, the preparation and
+the emit stage. The halves are proved on their own because the proof of the
+whole unit ends without an answer (see the results). The logic of
+``slp_hevc_enc`` outside the halves (the record reader and its header check)
+is laid out and timed only within the whole unit.
 
 In a unit layout the port delays of the constraints stand for the neighbor
 units, so a path between two units has 30 % of the cycle on each side. The top
-modules hold only the reset synchronizers and wiring, which the whole-build
-layouts cover.
+modules and ``slp_core`` hold the reset synchronizers, the wiring and some
+glue logic (about 400 cells in ``slp_core``). Only the whole-build layouts
+cover them, and no proof does.
 
 .. list-table::
    :header-rows: 1
@@ -208,35 +229,50 @@ corner and the named paths of ``syn/checks.tcl`` at WC beside it, and
    * - violations in the router's DRC report
      - none
    * - equivalence of the routed netlist of a unit with its RTL
-     - proved
+     - proved (exit 0 of the check); no answer within the budget of one hour
+       fails
 
 The routed netlist is compared with the reference that synthesis wrote from
 the same RTL, with the synthesis stages as hints. Registers are matched by
 function, not by name, because synthesis merges and removes registers of the
-RTL. The check starts both designs with ``rst_ni`` low for four cycles, so it
-covers the design after reset. Values before reset are left to the gate-level
-simulation.
+RTL. Both designs start with ``rst_ni`` low for four cycles, so the proof
+covers the design after reset. Values before reset are left to the
+gate-level simulation. The routed netlists of the whole builds are not given
+to the proof.
 
 Gate-level simulation
 ---------------------
 
 ``make gate-sim`` synthesizes each build and runs the top-level testbench on
-its netlist with the PDK's cell models and without timing, so every register
-starts unknown. The build passes when the smoke test of ``dv/tb.mk`` passes.
-The testbench checks that ``pready_o``, ``axi_arvalid_o``, ``axi_awvalid_o``,
+its netlist with the PDK's cell models and the project's macro models, without
+timing, so every register starts unknown. Each netlist runs three tests of the top-level list: ``smoke``,
+and ``random`` twice with 30 jobs, once with only H.264 jobs (``+STD=avc``)
+and once with only H.265 jobs (``+STD=hevc``). The decoder decodes the jobs
+and the encoder encodes them, and the testbench compares every coefficient
+block or byte with the reference model. The results are written to
+``$(BUILD)/gate_sim/<variant>/<run>.res``.
+
+``SLP_GATES`` is defined for these runs. It leaves out the binds of the
+testbench probes and of the formal properties, which reach signals of the RTL
+hierarchy that a netlist does not have. It also adds the assertion
+``control_outputs_known`` to the testbench: from the first clock of the
+power-on reset on, none of ``pready_o``, ``axi_arvalid_o``, ``axi_awvalid_o``,
 ``axi_wvalid_o``, ``axi_rready_o``, ``axi_bready_o``, ``syn_req_ready_o``,
-``syn_rsp_valid_o`` and ``irq_o`` are 0, not unknown, in reset and for two
-cycles after it. ``SLP_GATES`` is defined for the testbench, so that it can
-leave out the probes that reach into the RTL hierarchy.
+``syn_rsp_valid_o`` and ``irq_o`` may be unknown. The testbench also checks in
+every run that these outputs are 0 in reset and for two cycles after it.
+Because the probes are left out, the context bank checks and the stall counts
+of the RTL runs are not made on a netlist.
 
 Results
 -------
 
-The synthesis and layout figures below were measured on the RTL of commit
-1ce3d14 with the constraints and scripts described here, and the gate-level
-simulation on commit 6d19d63.
+The figures below name the commit of the RTL that they were measured on. The
+RTL of commit b849c44 gave the area figures before the bus buffers moved to
+the register-file macros and the two top levels were folded into one core
+(``slp_core``). Every other figure was measured on the RTL of commit 3840839,
+which holds both changes, with the constraints and scripts described here.
 
-Synthesis of the builds (``make synth``):
+Synthesis of the builds (``make synth``, RTL of 3840839):
 
 .. list-table::
    :header-rows: 1
@@ -246,39 +282,132 @@ Synthesis of the builds (``make synth``):
      - ``slp_cabac_enc``
      - Target
    * - cells
-     - 213,114
-     - 178,802
+     - 181,781
+     - 143,084
      -
    * - registers
-     - 45,621
-     - 43,625
+     - 38,448
+     - 32,186
      -
-   * - cell area
-     - 31,084.6 um2
-     - 27,301.2 um2
+   * - cell area, macros included
+     - 27,730.0 um2
+     - 22,619.1 um2
      -
    * - slack by the layout estimate
-     - +9 ps
-     - +56 ps
+     - +91 ps
+     - +13 ps
      - 0 ps or more at 3,000 ps
    * - worst slack, ideal clocks (``wns.rpt``)
-     - -259.6 ps
-     - -252.2 ps
+     - -219.7 ps
+     - -142.5 ps
      - 0 ps or more
    * - total negative slack, ideal clocks (``tns.rpt``)
-     - -24,654.8 ps
-     - -18,999.5 ps
+     - -18,175.0 ps
+     - -9,659.3 ps
      - 0 ps
    * - macros
-     - one ``fakeram7_256x32`` in ``u_nbr``
-     - one ``fakeram7_256x32`` in ``u_nbr``
+     - one ``fakeram7_256x32`` in ``u_core.u_nbr``, three
+       ``fakeregfile_32x46`` and two ``fakeregfile_128x64`` in
+       ``u_core.u_job``
+     - one ``fakeram7_256x32`` in ``u_core.u_nbr``, six
+       ``fakeregfile_32x46`` and two ``fakeregfile_128x64`` in
+       ``u_core.u_job``
      - exactly those of ``syn/checks.tcl``
    * - memories in ``slp_ctx``
      - none
      - none
      - none
 
-Named paths of the decoder (``make synth``), by ideal clocks:
+Area by unit
+~~~~~~~~~~~~
+
+The second pass of ``make synth`` gives the figures of each instance below
+the top. The columns before the changes were measured on the RTL of commit
+b849c44 and those after them on the RTL of commit 3840839. After the changes
+``slp_job``, ``slp_err``, ``slp_ctx`` and ``slp_nbr`` sit in ``u_core``, and
+``slp_job_rin`` (``u_rin``) is gone from the encoder. The area includes that of
+the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Decoder, before the buffer and core changes
+     - Encoder, before the buffer and core changes
+     - Decoder, after the buffer and core changes
+     - Encoder, after the buffer and core changes
+   * - ``u_job``
+     - 81,507 cells, 23,540 registers, 12,907.3 um2
+     - 82,400 cells, 24,314 registers, 13,206.6 um2
+     - 52,261 cells, 16,292 registers, 5 macros, 10,085.3 um2
+     - 45,656 cells, 12,801 registers, 8 macros, 8,579.9 um2
+   * - ``u_arith``
+     - 57,656 cells, 7,386 registers, 7,904.6 um2
+     - 38,023 cells, 7,507 registers, 5,397.4 um2
+     - 59,698 cells, 7,387 registers, 8,177.5 um2
+     - 38,611 cells, 7,507 registers, 5,440.6 um2
+   * - ``u_hevc``
+     - 32,170 cells, 4,961 registers, 4,291.7 um2
+     - 16,005 cells, 2,275 registers, 2,100.9 um2
+     - 32,711 cells, 4,978 registers, 4,351.6 um2
+     - 16,158 cells, 2,273 registers, 2,118.9 um2
+   * - ``u_ctx``
+     - 26,586 cells, 7,233 registers, 4,190.1 um2
+     - 28,275 cells, 7,233 registers, 4,281.6 um2
+     - 24,972 cells, 7,239 registers, 3,886.6 um2
+     - 27,447 cells, 7,239 registers, 4,082.3 um2
+   * - ``u_avc``
+     - 3,323 cells, 882 registers, 544.6 um2
+     - 2,714 cells, 529 registers, 412.3 um2
+     - 3,298 cells, 889 registers, 543.6 um2
+     - 2,822 cells, 591 registers, 437.0 um2
+   * - ``u_bits``
+     - 3,440 cells, 412 registers, 455.2 um2
+     - 3,017 cells, 594 registers, 477.0 um2
+     - 3,210 cells, 400 registers, 435.0 um2
+     - 3,095 cells, 594 registers, 485.5 um2
+   * - ``u_port``
+     - 3,084 cells, 769 registers, 476.0 um2
+     - 2,375 cells, 725 registers, 410.1 um2
+     - 3,152 cells, 790 registers, 490.3 um2
+     - 2,625 cells, 739 registers, 433.0 um2
+   * - ``u_err``
+     - 1,618 cells, 378 registers, 273.9 um2
+     - 1,749 cells, 378 registers, 285.9 um2
+     - 1,728 cells, 378 registers, 282.9 um2
+     - 1,758 cells, 378 registers, 286.8 um2
+   * - ``u_nbr``
+     - 297 cells, 69 registers, 1 macro, 392.1 um2
+     - 294 cells, 69 registers, 1 macro, 391.3 um2
+     - 302 cells, 69 registers, 1 macro, 392.1 um2
+     - 295 cells, 69 registers, 1 macro, 391.5 um2
+   * - ``u_rin``
+     - not in the decoder
+     - 48 cells, 12 registers, 7.4 um2
+     - not in the decoder
+     - removed
+   * - ``u_pin_rst``, ``u_eng_rst``
+     - 7 cells, 4 registers, 1.7 um2
+     - 6 cells, 4 registers, 1.6 um2
+     - 6 cells, 4 registers, 1.6 um2
+     - 6 cells, 4 registers, 1.6 um2
+   * - logic at the top
+     - 13,244 cells, 1,158.0 um2
+     - 3,766 cells, 311.9 um2
+     - 14,201 cells at the top and 407 in ``u_core``, 1,230.1 um2
+     - 4,248 cells at the top and 363 in ``u_core``, 361.8 um2
+   * - total of the pass
+     - 222,932 cells, 45,634 registers, 1 macro, 32,595.2 um2
+     - 178,672 cells, 43,640 registers, 1 macro, 27,283.8 um2
+     - 195,946 cells, 38,426 registers, 6 macros, 29,876.8 um2
+     - 143,084 cells, 32,195 registers, 9 macros, 22,619.1 um2
+   * - flat netlist of ``make synth``
+     - 214,245 cells, 45,695 registers, 31,128.6 um2
+     - 178,544 cells, 43,639 registers, 27,332.4 um2
+     - 181,781 cells, 38,448 registers, 27,730.0 um2
+     - 143,084 cells, 32,186 registers, 22,619.1 um2
+
+Named paths of the decoder (``make synth``, RTL of 3840839), by ideal clocks:
 
 .. list-table::
    :header-rows: 1
@@ -286,32 +415,29 @@ Named paths of the decoder (``make synth``), by ideal clocks:
    * - Group
      - Worst path
      - Slack
-     - Cells
    * - ``decision_loop``, ``two_bin_decision``
-     - ``u_arith.range_q[7]`` to ``u_arith.offset_q[0]``
-     - +274.2 ps
-     - 52
+     - ``u_arith.range_q[7]`` back to itself
+     - +366.9 ps
    * - ``context_read``
-     - ``u_ctx.u_active.states_q[2528]`` to ``u_arith.u_ctx/a_row_q[67]``
-     - +1,734.0 ps
-     - 24
+     - ``u_core.u_ctx.u_active.states_q[1293]`` to
+       ``u_arith.u_ctx/a_row_q[51]``
+     - +1,584.2 ps
    * - ``context_stage``
-     - ``u_arith.res_q[18]`` to ``u_arith.u_ctx/b_lps_q[36]``
-     - -259.6 ps
-     - 72
+     - ``u_arith.res_q[17]`` to ``u_arith.u_ctx/a_row_q[51]``
+     - -219.7 ps
    * - ``bypass_commit``
-     - ``u_arith.used_q[4]`` to ``u_arith.u_ctx/a_row_q[67]``
-     - +84.4 ps
-     - 54
+     - ``u_arith.used_q[0]`` to ``u_arith.u_ctx/a_row_q[67]``
+     - +2.6 ps
 
 The two-bin decision loop and the bypass commit meet the clock. The worst path
 of the decoder ends in the context stage but starts at the result register of
 the engine: the result goes through the port and the H.265 walk into the next
-request, whose context is then read. The bank read alone leaves 1.7 ns.
+request, whose context is then read. The bank read alone leaves 1.6 ns.
 
-Layout of the units (``make pnr``). Every unit had every signal net routed
-and no violation in the router's DRC report. Cells are those of the routed
-netlist without fill and tap cells. The target of every slack is 0 ps or more.
+Layout of the units (``make pnr``, RTL of 3840839). Cells are those of the
+routed netlist without fill, decap and tap cells, macros included. The target
+of every slack is 0 ps or more. Every unit but ``slp_job`` had every signal net
+routed and no violation in the router's DRC report.
 
 .. list-table::
    :header-rows: 1
@@ -324,116 +450,153 @@ netlist without fill and tap cells. The target of every slack is 0 ps or more.
      - Hold BC
      - Equivalence
    * - ``slp_job``
-     - 104,451
-     - +195.4 ps
-     - +701.6 ps
-     - +49.2 ps
-     - +11.7 ps
-     - proved
+     - layout stopped
+     - not timed
+     - not timed
+     - not timed
+     - not timed
+     - not run
    * - ``slp_err``
-     - 2,742
-     - +256.0 ps
-     - +1,174.7 ps
-     - +25.1 ps
-     - +20.7 ps
+     - 2,136
+     - +234.1 ps
+     - +1,165.7 ps
+     - +20.5 ps
+     - +17.8 ps
      - proved
    * - ``slp_ctx``
-     - 41,883
-     - +303.5 ps
-     - +731.7 ps
-     - +68.7 ps
-     - +19.1 ps
+     - 35,903
+     - +259.4 ps
+     - +722.3 ps
+     - +69.1 ps
+     - +21.4 ps
      - proved
    * - ``slp_nbr``
-     - 1,055 and the macro
-     - +784.8 ps
-     - +975.6 ps
-     - +31.8 ps
-     - +18.7 ps
+     - 366
+     - +816.3 ps
+     - +990.3 ps
+     - +38.1 ps
+     - +22.3 ps
      - proved
    * - ``slp_bits_dec``
-     - 4,119
-     - +716.9 ps
-     - +1,024.7 ps
-     - +38.3 ps
-     - +17.3 ps
+     - 3,293
+     - +693.8 ps
+     - +1,044.8 ps
+     - +38.6 ps
+     - +23.8 ps
      - proved
    * - ``slp_arith_dec``
-     - 45,927
-     - +165.9 ps
-     - +664.7 ps
-     - +58.8 ps
-     - +16.5 ps
+     - 20,744
+     - +148.1 ps
+     - +657.7 ps
+     - +67.8 ps
+     - +20.6 ps
      - proved
    * - ``slp_port_dec``
-     - 4,834
-     - +627.7 ps
-     - +890.1 ps
-     - +26.5 ps
-     - +18.1 ps
+     - 3,646
+     - +511.5 ps
+     - +837.2 ps
+     - +26.1 ps
+     - +16.8 ps
      - proved
    * - ``slp_avc_dec``
-     - 5,020
-     - +328.3 ps
-     - +746.1 ps
-     - +42.8 ps
-     - +13.6 ps
+     - 3,748
+     - +295.8 ps
+     - +732.7 ps
+     - +43.8 ps
+     - +13.7 ps
      - proved
    * - ``slp_hevc_dec``
-     - 32,969
-     - **-10.9 ps** (total -37.8 ps)
-     - +568.6 ps
-     - +51.8 ps
-     - +12.2 ps
-     - not run, the unit failed setup
+     - 26,301
+     - **-6.7 ps** (total -26.9 ps)
+     - +574.4 ps
+     - +49.5 ps
+     - +10.7 ps
+     - proved
    * - ``slp_bits_enc``
-     - 4,024
-     - +1,030.4 ps
-     - +1,571.9 ps
-     - +30.7 ps
-     - +17.7 ps
+     - 3,046
+     - +1,045.2 ps
+     - +1,579.5 ps
+     - +31.5 ps
+     - +18.3 ps
      - proved
    * - ``slp_arith_enc``
-     - 38,728
-     - +558.5 ps
-     - +862.7 ps
-     - +58.4 ps
-     - +15.9 ps
+     - 30,788
+     - +652.1 ps
+     - +904.6 ps
+     - +55.7 ps
+     - +14.5 ps
      - proved
    * - ``slp_port_enc``
-     - 4,044
-     - +603.6 ps
-     - +875.1 ps
-     - +27.7 ps
+     - 3,135
+     - +560.2 ps
+     - +860.0 ps
+     - +25.9 ps
      - +17.1 ps
      - proved
    * - ``slp_avc_enc``
-     - 4,170
-     - +722.2 ps
-     - +952.3 ps
-     - +25.4 ps
-     - +19.0 ps
+     - 3,343
+     - +863.2 ps
+     - +1,004.6 ps
+     - +23.3 ps
+     - +17.1 ps
      - proved
    * - ``slp_hevc_enc``
-     - 19,089
-     - +99.6 ps
-     - +642.1 ps
-     - +48.5 ps
-     - +11.9 ps
-     - no answer
+     - 16,041
+     - +68.3 ps
+     - +627.7 ps
+     - +49.6 ps
+     - +10.9 ps
+     - not run
+   * - ``slp_hevc_enc_prep``
+     - 5,895
+     - +333.6 ps
+     - +1,048.7 ps
+     - +34.2 ps
+     - +15.3 ps
+     - proved
+   * - ``slp_hevc_enc_emit``
+     - 9,012
+     - +197.7 ps
+     - +959.5 ps
+     - +46.2 ps
+     - +14.1 ps
+     - proved
 
-The proofs of this table were run before the job named the reset, so they hold
-from any power-up state, which is the stronger claim.
+``slp_job`` did not finish its layout. Detailed routing left 320 violations
+(174 metal spacing, 74 shorts, 65 end-of-line keep-out, 6 end-of-line spacing,
+1 corner spacing) around the pins of a ``fakeregfile`` macro on M4 and M5, and
+the extraction of the final report then refused the layout because of the
+shorts (74 faults), so the unit was neither timed nor proved. A second layout of the
+same netlist with a macro halo of 6 um in place of 4 um, outside
+``pnr/config.mk``, removed the shorts but still left 314 violations (105 metal
+spacing, 105 end-of-line spacing, 53 corner spacing, 51 end-of-line keep-out),
+so the halo was not changed.
 
 The setup miss of ``slp_hevc_dec`` runs from ``bin_res_i[18]`` to
-``bin_req_o[82]`` through 31 cells: the walk forms its next bin request from
-the result of the last one in the same cycle. At the unit's ports that path has
-only the 1,200 ps that the two port delays leave.
+``bin_req_o[84]`` through 34 cells: the walk forms its next bin request from
+the result of the last one in the same cycle, and at the unit's ports that
+path has only the 1,200 ps that the two port delays leave. A second layout of
+the unit on the RTL of commit b849c44, with the setup repair aimed 30 ps past
+zero (``SETUP_SLACK_MARGIN``), came out worse (-11.4 ps), so that setting was
+not kept. The routed netlist is proved equal to the RTL.
 
-Layout of the whole builds (``make pnr``), timed at both corners. Both builds
-had every signal net routed and no violation in the router's DRC report. The
-ideal-clock slack of synthesis includes no repair, and the routed builds meet
-the clock at both corners.
+The proof of the whole ``slp_hevc_enc`` ended without an answer after its
+hour (exit 2). The open points rest on the record header
+check of the unit's own reader logic, which compares the field ``sb_count``
+of the header with the number of set bits of its 64-bit ``bitmap``. On the
+RTL of commit b849c44 these jobs on the synthesized netlist of the unit also
+ended without an answer within 10 to 20 minutes: the unit as synthesized for
+layout, the unit synthesized with the borders of the two halves held, the
+unit synthesized with every register of the source kept and paired one to one,
+the unit synthesized without the rewrites that are hardest to prove, and the
+reader logic alone with both halves as black boxes (2,888 cells, 109 points
+open, all of them bits of ``err_o``). A module of 108 cells that only compares
+the count of 64 bits with a 7-bit input into one register also ended without
+an answer after five minutes, whether the count was written as a chain of 64
+additions or as a tree of four-bit sums. The halves hold none of this logic
+and are proved in under two minutes each.
+
+Layout of the whole builds (``make pnr``, RTL of 3840839):
 
 .. list-table::
    :header-rows: 1
@@ -442,109 +605,111 @@ the clock at both corners.
      - ``slp_cabac_dec``
      - ``slp_cabac_enc``
      - Target
-   * - cells without fill and tap cells
-     - 245,891
-     - 205,391
-     -
-   * - core area
-     - 68,960 um2
-     - 60,568 um2
+   * - cells without fill, decap and tap cells
+     - layout stopped
+     - 160,697
      -
    * - setup slack WC, worst and total
-     - +296.9 ps, 0 ps
-     - +172.7 ps, 0 ps
+     - not timed
+     - +297.7 ps, 0 ps
      - 0 ps or more
    * - setup slack BC
-     - +823.7 ps
-     - +689.6 ps
+     - not timed
+     - +752.8 ps
      - 0 ps or more
    * - hold slack WC
-     - +44.2 ps
-     - +42.9 ps
+     - not timed
+     - +43.4 ps
      - 0 ps or more
    * - hold slack BC, worst and total
-     - +9.1 ps, 0 ps
-     - +9.4 ps, 0 ps
+     - not timed
+     - +10.0 ps, 0 ps
      - 0 ps or more
+   * - unrouted signal nets
+     - none
+     - none
+     - none
+   * - violations in the router's DRC report
+     - **240**
+     - none
+     - none
 
-The same named paths in the routed decoder (``make pnr``), at WC:
+The router left 240 violations in the whole decoder (107 metal spacing, 55
+end-of-line spacing, 30 corner spacing, 25 end-of-line keep-out, 22 cut
+spacing, 1 short), nearly all on M4 and V3 beside the pin edge of the
+``fakeregfile_128x64`` placed at the left edge of the core, and the final
+extraction refused the layout because of the short. The decoder was therefore
+not timed after routing. The encoder, with eight register-file macros, routed
+clean and met setup and hold at both corners. Its worst setup path at WC runs
+from the engine reset synchronizer (``u_core.u_eng_rst.sync_q[1]``) to
+``u_core.u_err.elapsed_q[33]``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Group
-     - Worst endpoint
-     - Slack
-   * - ``decision_loop``
-     - ``u_arith.range_q[7]``
-     - +612.7 ps
-   * - ``two_bin_decision``
-     - ``u_arith.range_q[7]``
-     - +577.2 ps
-   * - ``context_read``
-     - ``u_arith.u_ctx/a_row_q[40]``
-     - +1,630.6 ps
-   * - ``context_stage``
-     - ``u_arith.u_ctx/b_lps_q[15]``
-     - +296.9 ps
-   * - ``bypass_commit``
-     - ``u_arith.u_ctx/a_row_q[34]``
-     - +419.4 ps
-
-The context stage holds the worst path of the routed decoder.
-
-Gate-level simulation (``make gate-sim``) passed the smoke test on the
-netlists of both builds from unknown register values, on commit 6d19d63 with
-the committed testbench.
+Gate-level simulation (``make gate-sim``, RTL of 3840839) passed every run
+on the netlists of both builds, started from unknown register values. The
+``control_outputs_known`` assertion held in every run. Its failure was
+checked once by hand on a copy of the decoder netlist of commit b849c44 in
+which the register behind ``pready_o`` had lost its reset and held its own
+value, and the run then failed on the first clock of the reset.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Test
+     - Run
+     - Jobs checked against the model
      - Result
    * - ``slp_cabac_dec``
      - ``smoke``
-     - pass, outputs known and 0 in reset and for two cycles after
+     - 2
+     - pass
+   * - ``slp_cabac_dec``
+     - ``random_avc``
+     - 30
+     - pass
+   * - ``slp_cabac_dec``
+     - ``random_hevc``
+     - 30
+     - pass
    * - ``slp_cabac_enc``
      - ``smoke``
-     - pass, outputs known and 0 in reset and for two cycles after
+     - 2
+     - pass
+   * - ``slp_cabac_enc``
+     - ``random_avc``
+     - 30
+     - pass
+   * - ``slp_cabac_enc``
+     - ``random_hevc``
+     - 30
+     - pass
 
 Not run or not passed
 ---------------------
 
-* ``slp_hevc_dec`` misses setup at WC in its unit layout (``make pnr``) by
-  10.9 ps (total -37.8 ps), on the path from ``bin_res_i[18]`` to
-  ``bin_req_o[82]`` through 31 cells, so ``make pnr`` fails. Its equivalence
-  check did not run, because the unit stops at the failed timing. In the
-  routed decoder the same logic meets the clock.
-* The proof of ``slp_hevc_enc`` ended without an answer after its hour
-  (exit 2), with 105 compare points open, among them ``err_o[0]``,
-  ``err_o[1]``, ``err_o[3]``, ``err_o[5]`` and ``err_o[8]``, so ``make pnr``
-  fails on it. A second hour with the reset named left the same 105 points
-  open.
-* The routed netlists of the whole builds are not proved equal to the RTL. A
-  trial on the routed decoder of an earlier commit, without the reset named,
-  ended without an answer after an hour (exit 2), because no relation between
-  the registers was found.
+* ``slp_job`` and the whole decoder do not finish their layouts
+  (``make pnr``). The router leaves spacing faults and shorts at the
+  M4 pins of the ``fakeregfile`` macros, and the final extraction refuses
+  the layout. Neither is timed, and ``slp_job`` is not proved.
+  The whole encoder routes clean and meets setup and hold at both
+  corners.
+* ``slp_hevc_dec`` misses setup at WC in its unit layout by 6.7 ps (total
+  -26.9 ps), from ``bin_res_i[18]`` to ``bin_req_o[84]``, so ``make pnr``
+  fails. Its routed netlist is proved equal to the RTL.
+* The proof of the whole ``slp_hevc_enc`` ends without an answer, so
+  ``make pnr`` fails on it. Both halves are proved, but the reader logic of
+  ``slp_hevc_enc`` outside them is not.
+* No proof covers the routed netlists of the whole builds, nor the glue of
+  the top modules and ``slp_core``.
 * The ideal-clock slack of synthesis (``make synth``) is negative in both
-  builds: -259.6 ps in the decoder (``u_arith.res_q[18]`` to
-  ``u_arith.u_ctx/b_lps_q[36]``, 72 cells) and -252.2 ps in the encoder
-  (``u_hevc.u_emit.mask_q[9]`` to ``u_hevc.u_emit.buf_q[14]``, 61 cells).
-  Further below zero are ``u_err.budget_q[63]`` of the encoder, from
-  ``u_job.u_regs.wdog_base_q[1]`` (-160.7 ps, 77 cells), and
-  ``u_hevc.u_req.desc_q[70]`` of the decoder, from ``u_hevc.u_req.seq_q[91]``
-  (-104.8 ps, 59 cells). The estimate of the layout and both routed builds
-  meet the clock.
+  builds: -219.7 ps in the decoder (``u_arith.res_q[17]`` to
+  ``u_arith.u_ctx/a_row_q[51]``) and -142.5 ps in the encoder
+  (``u_hevc.u_emit.mask_q[1]`` to ``u_hevc.u_emit.buf_q[8]``). The layout
+  estimate meets the clock in both.
 * With a hold uncertainty of 60 ps, hold repair reached its buffer limit in
   ``slp_ctx``, ``slp_arith_dec``, ``slp_avc_dec`` and ``slp_port_dec`` and hold
   failed at BC by up to 17.2 ps. The hold uncertainty is 20 ps since, for the
   reason given under Constraints.
-* The committed testbench does not test ``SLP_GATES`` yet, so its probes stay
-  bound into the netlist, where the internal signals that they watch do not
-  exist. Only the smoke test ran on the netlists.
+* The netlists run only ``smoke`` and the two ``random`` mixes, and without the
+  probes of the testbench (``SLP_GATES``).
 * DRC and LVS of the GDS by KLayout were not run. The DRC figure is that of the
   router.
-* ``make pnr`` took 111 minutes for the units (three at a time, on eight cores
-  shared with other jobs), of which the hour of the ``slp_hevc_enc`` proof, and
-  22 and 32 minutes for the whole decoder and encoder.

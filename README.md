@@ -99,22 +99,34 @@ each with the target that measured it.
 Each line is a missed target, a failing or missing check, or a weakness
 found by review, with its reason.
 
-- Timing: `make synth` leaves -260 ps of worst setup slack at the slow corner
-  with ideal clocks in both builds (the layout estimate shows +9 ps for the
-  decoder and +56 ps for the encoder). The worst decoder path runs from the
+- Timing: `make synth` leaves -220 ps of worst setup slack at the slow corner
+  with ideal clocks in the decoder and -142 ps in the encoder (the layout
+  estimate shows +91 ps for the decoder and +13 ps for the encoder). The worst decoder path runs from the
   engine's result register through the syntax port and the H.265 walk into
   the next request's context read; registering the walk's request would cost
   a cycle on every dependent group, so it has not been restructured yet.
-- Layout: `make pnr` takes the builds (over 200,000 cells each) unit by
-  unit. Every unit routes without router DRC violations, but `slp_hevc_dec`
-  misses setup at the slow corner by 10.9 ps (bin result to next bin
-  request), so `make pnr` fails. Both whole builds route and meet setup and
-  hold at both corners. The encoder H.265 walk's equivalence proof ends
-  undecided, and the routed whole builds are not proved equal to the RTL
-  (`doc/implementation.rst`).
-- `make gate-sim` passes the smoke test on both netlists, but the
-  testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
-  they stay bound to signals that a netlist lacks.
+- Layout: `make pnr` takes the builds (up to 200,000 cells) unit by unit,
+  and lays out and proves the H.265 encoder walk `slp_hevc_enc` also in its
+  two halves, so `make pnr` fails on these points:
+  - `slp_job` and the whole decoder do not finish: the router leaves
+    spacing faults and shorts at the M4 pins of the register-file macros
+    of the bus buffers, and the final extraction refuses the layout.
+  - `slp_hevc_dec` misses setup at the slow corner by 6.7 ps (bin result to
+    next bin request, through the unit's ports); its routed netlist is
+    proved equal to the RTL.
+  - The proof of the whole `slp_hevc_enc` ends without an answer: its record
+    header check compares the number of set bits of a 64-bit map with a
+    field, and the equivalence check cannot decide such a count. Both halves
+    are proved, but the reader logic around them is not.
+
+  Every other unit routes clean, meets setup and hold at both corners and is
+  proved equal to its RTL. The whole encoder routes clean and meets timing.
+  Neither routed whole build is proved equal to the RTL.
+  `doc/implementation.rst` lists every netlist and its answer.
+- `make gate-sim` runs the smoke test and 30 random jobs of each standard on
+  both synthesized netlists from unknown register values. With `SLP_GATES`
+  the testbench leaves out its probes into the RTL hierarchy, so the context
+  bank checks and stall counts of the RTL runs are not made on a netlist.
 - Soft resets race the syntax port's responses at the rise of the drain:
   `saved_reset` of the encoder (and `reset_soft` of the encoder before the
   last merge of main) sees a request answered `RspOk` in the first cycles

@@ -75,7 +75,10 @@ The target fails on any of these:
 - a module file in ``rtl/`` that no coverage build reads
 - a unit or the total below 90 % in lines or in branches
 - a cover point of the test plan, a cover property of the RTL or a covergroup
-  bin of the testbench that is not reached
+  bin of the testbench that is not reached and not listed in
+  ``dv/coverage/known_misses.txt``
+- a line of that file without a reason, or one that names no cover point,
+  property or bin of the run
 - top-level runs started from zero (``COV_RAND_RESET=0``), a setting that only
   serves to measure a build that fails from a random start
 
@@ -98,6 +101,28 @@ Note that Verilator 5.052 never counts an arm whose only statement is a
 calls reads 0 on the wrap arm and 14 on the other. Such arms in functions are
 excluded below. Writing the result to a variable instead of returning from the
 arm would make them countable.
+
+Functional coverage
+-------------------
+
+The covergroups of the testbench are listed in the verification reference
+under Cover points. Verilator records them with ``--coverage-user`` although
+``scope.vlt`` switches the testbench's line coverage off. It keeps plain
+crosses only, so every cross is written without ``binsof`` and a value that
+must not meet another is folded into one coverpoint (the H.264 category and
+component). ``get_coverage()`` returns 0 under Verilator, so the figures are
+read from the coverage data, never from the testbench.
+
+The report names each covergroup bin by its build and hierarchy
+(``dec cg_reset.kind_phase.soft_reset_x_running``) and counts it over the
+runs of that build only, so each variant must reach its own bins. Each cover
+property of the RTL is named by its module and label
+(``slp_arith_enc.cover_same_pair``) and counted over both builds and the unit
+testbenches. ``report.txt`` lists every bin and property with its count.
+
+A miss that may stand is listed in ``dv/coverage/known_misses.txt`` as its
+name, a tab and the reason. The report shows it as ``KNOWN``, and it shows a
+listed name that is now reached as ``NOTE`` so that the line can be removed.
 
 Exclusions
 ----------
@@ -146,12 +171,14 @@ the line. ``region`` excludes every point from the line to the next
 Measured results
 ----------------
 
-``make coverage`` was run on commit 66a5566 with ``TB_SEED=1``, two parallel
-make jobs and two compile jobs per build. It took 12 minutes on a shared
-eight-core machine. Every build and all 93 runs passed (44 top-level tests of
-the decoder, 40 of the encoder and nine unit testbenches). The target failed
-on three cover points of the test plan. The line and branch figures meet the
-target.
+``make coverage`` was run on commit 064d113 with ``TB_SEED=1``, three
+parallel make jobs and two compile jobs per build. Of its 124 runs (59
+top-level tests of the decoder, 56 of the encoder and nine unit testbenches)
+two failed, ``bursts_wr`` of the decoder and ``enc_record_errors`` of the
+encoder, both listed known failures. The target also failed on an exclusion
+of ``dv/coverage/job.excl`` whose source line now occurs twice. The line and
+branch figures meet the target, every cover property of the RTL is reached,
+and every covergroup bin is reached apart from the listed misses.
 
 .. list-table:: Line and branch coverage of the RTL, after exclusions
    :header-rows: 1
@@ -163,29 +190,29 @@ target.
      - Branch points
      - Branches
    * - arith
-     - 208/208
-     - 100.0 %
-     - 423/430
-     - 98.4 %
+     - 192/193
+     - 99.5 %
+     - 386/390
+     - 99.0 %
    * - avc
-     - 120/120
-     - 100.0 %
-     - 242/248
-     - 97.6 %
+     - 128/129
+     - 99.2 %
+     - 251/260
+     - 96.5 %
    * - bits
-     - 61/61
+     - 55/55
      - 100.0 %
-     - 91/92
-     - 98.9 %
+     - 83/86
+     - 96.5 %
    * - common
-     - 10/10
+     - 15/15
      - 100.0 %
-     - 7/7
-     - 100.0 %
+     - 21/23
+     - 91.3 %
    * - ctx
-     - 16/16
+     - 17/17
      - 100.0 %
-     - 22/22
+     - 20/20
      - 100.0 %
    * - err
      - 13/13
@@ -193,15 +220,15 @@ target.
      - 18/18
      - 100.0 %
    * - hevc
-     - 292/294
+     - 290/292
      - 99.3 %
-     - 453/455
+     - 449/451
      - 99.6 %
    * - job
-     - 207/207
-     - 100.0 %
-     - 355/360
-     - 98.6 %
+     - 223/226
+     - 98.7 %
+     - 391/399
+     - 98.0 %
    * - nbr
      - 10/10
      - 100.0 %
@@ -213,14 +240,44 @@ target.
      - 4/4
      - 100.0 %
    * - total
-     - 938/940
-     - 99.8 %
-     - 1635/1656
-     - 98.7 %
+     - 944/951
+     - 99.3 %
+     - 1643/1671
+     - 98.3 %
 
-The top-level runs alone reach 98.6 % of the line points and 97.2 % of the
-branch points. The RTL holds no cover property and the testbench no
-covergroup yet.
+.. list-table:: Cover properties of the RTL
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Property
+     - Count
+   * - ``slp_arith_ctx_dec.cover_forward_one_ctx``
+     - 270,441
+   * - ``slp_arith_ctx_dec.cover_next_same``
+     - 300,854
+   * - ``slp_arith_dec.cover_window_empty_wait``
+     - 12
+   * - ``slp_arith_enc.cover_forward_one_ctx``
+     - 217,036
+   * - ``slp_arith_enc.cover_same_pair``
+     - 249,980
+   * - ``slp_arith_out_enc.cover_carry_long_run``
+     - 60
+   * - ``slp_arith_out_enc.cover_run_past_word``
+     - 1,322
+   * - ``slp_core.init_beat_during_job``
+     - 29,818
+   * - ``slp_core.init_during_job``
+     - 962
+   * - ``slp_job_seq.cmpl_ring_full_waiting``
+     - 3
+
+The covergroups hold 789 bins over both variants, and 785 are reached. The
+four others are the encoder's record error codes in ``cg_completion``
+(``ErrRecordField``, ``ErrRecordEmpty``, ``ErrSignParity`` and
+``ErrRecordUnderrun``), listed as known misses because ``enc_record_errors``
+fails in its construction on seed 1. ``report.txt`` gives the count of every
+bin.
 
 .. list-table:: Cover points of the test plan
    :header-rows: 1
@@ -230,33 +287,30 @@ covergroup yet.
      - Reached
      - Result
    * - eight reads and eight writes outstanding
-     - 7 reads (``terminate_pcm``) and 8 writes (``stalls``) in the
-       decoder, 6 reads and 2 writes in the encoder
-     - missed
+     - 8 reads and 8 writes in each variant
+     - hit
    * - R beats of different IDs interleaved
-     - 4,482 beats
+     - 7,428 beats
      - hit
    * - read and write error responses
-     - 23 read, 10 write
+     - 48 read, 26 write
      - hit
    * - responses ``RspOk``, ``RspAborted``, ``RspEnded``
-     - 50,135, 2,917 and 775
+     - 62,414, 3,380 and 1,154
      - hit
    * - two context writes in a cycle, and two on one context
-     - 289,588 cycles with two writes, none on one context
-     - missed
+     - 394,434 cycles with two writes, none on one context
+     - missed, listed
    * - every completion code except ``ErrLastPos``
      - all
      - hit
 
-Note that ``perf_dec``, ``perf_enc`` and ``all_coded``, which the test plan
-names for the first cover point, reach at most 5 and 6 reads.
-
 Uncovered points
 ----------------
 
-These are the points left after exclusions, with the test that could reach
-each. Line numbers are those of commit 66a5566.
+These are the points left after exclusions on commit 66a5566, with the test
+that could reach each, and with that commit's line numbers. The list of the
+latest run is in ``report.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -338,6 +392,5 @@ Not run
 
 The simulator's runs of the same tests count no coverage and are not part of
 this target. The decoder's corruption campaign runs 100 of its 1,000 slices,
-as in the regular list. Every run uses seed 1 only. No cover property exists in
-the RTL, so ``--coverage-user`` records nothing from the design yet. Toggle and
-expression coverage are not measured.
+as in the regular list. Every run uses seed 1 only. Toggle and expression
+coverage are not measured.

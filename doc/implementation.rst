@@ -271,6 +271,8 @@ RTL of commit b849c44 gave the area figures before the bus buffers moved to
 the register-file macros and the two top levels were folded into one core
 (``slp_core``). Every other figure was measured on the RTL of commit 3840839,
 which holds both changes, with the constraints and scripts described here.
+The setup figures of the H.265 walks and the watchdog in the table after
+the named paths were measured on commits 1ce3d14 and efc2524.
 
 Synthesis of the builds (``make synth``, RTL of 3840839):
 
@@ -433,6 +435,50 @@ The two-bin decision loop and the bypass commit meet the clock. The worst path
 of the decoder ends in the context stage but starts at the result register of
 the engine: the result goes through the port and the H.265 walk into the next
 request, whose context is then read. The bank read alone leaves 1.6 ns.
+
+Setup paths of the H.265 walks and the watchdog (``make synth``), worst slack
+with ideal clocks, before (commit 1ce3d14) and after (commit efc2524):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before
+     - After
+   * - decoder, result register into the context stage
+     - -259.6 ps
+     - -74.7 ps
+   * - decoder, walk phase register into the context stage
+     - not reported apart
+     - -89.7 ps
+   * - decoder, walk sequence register to its descriptor register
+     - -104.8 ps
+     - +53.5 ps or more (worst path into ``u_hevc``)
+   * - encoder, H.265 emit stage, mask register to buffer register
+     - -252.2 ps
+     - +152.2 ps or more (worst path into ``u_hevc``)
+   * - encoder, watchdog budget sum to the budget register
+     - -160.7 ps
+     - +107.7 ps or more (worst path into ``u_core``, in ``u_err``)
+   * - decoder build, worst slack / total negative slack
+     - -259.6 ps / -24,654.8 ps
+     - -89.7 ps / -2,782.6 ps
+   * - decoder build, slack by the layout estimate
+     - +9 ps
+     - +8 ps
+   * - encoder build, worst slack / total negative slack
+     - -252.2 ps / -18,999.5 ps
+     - -46.5 ps / -46.5 ps
+   * - encoder build, slack by the layout estimate
+     - +56 ps
+     - +32 ps
+
+The targets are those of the synthesis table above. The worst path of the
+encoder runs inside its arithmetic coder, from ``u_arith.u_out.run_q[4]`` to
+``u_arith.u_out.run_q[34]``. The encoder emit stage builds, binarizes and
+inserts its bypass strings in three stages, and the watchdog sums its budget
+in three steps of adders no wider than 33 bits. The worst path into
+``u_core`` of the decoder is in ``u_err`` too, with +92.7 ps.
 
 Layout of the units (``make pnr``, RTL of 3840839). Cells are those of the
 routed netlist without fill, decap and tap cells, macros included. The target
@@ -701,10 +747,12 @@ Not run or not passed
 * No proof covers the routed netlists of the whole builds, nor the glue of
   the top modules and ``slp_core``.
 * The ideal-clock slack of synthesis (``make synth``) is negative in both
-  builds: -219.7 ps in the decoder (``u_arith.res_q[17]`` to
-  ``u_arith.u_ctx/a_row_q[51]``) and -142.5 ps in the encoder
-  (``u_hevc.u_emit.mask_q[1]`` to ``u_hevc.u_emit.buf_q[8]``). The layout
-  estimate meets the clock in both.
+  builds: -89.7 ps in the decoder (``u_hevc.u_req.seq_q[93]`` to
+  ``u_arith.u_ctx/a_row_q[30]``, 45 cells, commit efc2524), where the H.265
+  walk's phase register chooses the candidate whose contexts are read in the
+  same cycle, and -46.5 ps in the encoder (``u_arith.u_out.run_q[4]`` to
+  ``u_arith.u_out.run_q[34]``). The estimate of the layout meets the clock in
+  both builds.
 * With a hold uncertainty of 60 ps, hold repair reached its buffer limit in
   ``slp_ctx``, ``slp_arith_dec``, ``slp_avc_dec`` and ``slp_port_dec`` and hold
   failed at BC by up to 17.2 ps. The hold uncertainty is 20 ps since, for the

@@ -59,6 +59,56 @@ its own. A request on offer stays unchanged until the engine takes it, even if
 a result arrives meanwhile, because every request is valid for all outcomes of
 the results it was formed without.
 
+A result reaches the engine's context read in the cycle it arrives, because
+the request of that cycle depends on it. To keep that path short, the request
+side forms up to four candidate states from registers alone: the state with
+the changes that need no result (a decoded prefix, a last position, the end
+of a sub-block's remaining levels), and up to three states that a result can
+pick. The candidates are the phase after the prefix, the two outcomes of an
+alternative group, the end of the greater1 flags or of the sub-block, the
+greater2 flag skipped, and the three outcomes of a remaining-level group. A
+queued block starts in any candidate that leaves the walk idle, with the
+contexts of its first request registered when its residual request was
+taken. ``slp_hevc_dec_ctx`` gives the context indices of three candidates in
+parallel, with the equalities that choose ``NextSame`` over ``NextIndex``.
+The result then only picks a candidate and its contexts, and
+``slp_hevc_dec_form`` forms the request from the picked state and the counts
+that the results have shown. The fourth candidate is a bypass phase and needs
+no contexts.
+
+The significance and coded_sub_block_flag contexts come from sub-block
+tables: for one sub-block, the sixteen sig_coeff_flag contexts, whether each
+equals the one below it, and the coded_sub_block_flag context. Tables are
+registered every cycle for the current sub-block and the three that follow
+it in decoding order, and for the sub-block of the last position, so a table
+read in cycle *t* used the coded_sub_block_flag map of cycle *t* - 1. A flag
+decoded in between cannot change a context that is read, because neighbor
+flags are read in the cycle after one of them is decoded only where that
+flag is 0 (the alternative group). An assertion compares every issued
+request with contexts from the current map. Because the walk moves to the
+next sub-block at most once a cycle, the registered tables always include
+those of the current sub-block and the next two. A request that needs a
+table not yet registered waits a cycle, which happens once per block, in the
+cycle that the last position is registered.
+
+A remaining-level group is parsed in two halves of two bins. With the issue,
+the request side stores in the queue entry the parse state after the group's
+first two bins, one for each of their four patterns. From these states it
+forms the group's done mask in the next cycle, and the result side finishes
+the group from the stored state that matches the result's first two bins,
+while it takes the levels that end in the first two bins from its own state.
+The commit table still goes out with the request. Assertions check that the
+result side holds the state that the group was formed from, and that the two
+halves give the state of the whole group. The state after a group of four
+ones, which a continuation group starts from, is formed in closed form,
+because at most one level can end in such a group.
+
+A level range error of the record stage stops the record stage itself, so
+the record stage takes a sub-block of the cycle of its own error and then
+drops it. Other errors stop the record stage's input from the next cycle on,
+or in the same cycle for a bad residual request. The result side never
+closes a sub-block in the cycle of its own error.
+
 .. list-table:: Decoder requests
    :header-rows: 1
    :widths: 24 76
@@ -150,8 +200,9 @@ decoding order, followed by the header beat with ``hdr`` set.
    * - others
      - 0
 
-The record stage takes a finished sub-block in four steps (remaining values,
-levels by rank with the hidden sign, positions in raster order, beats). The
+The record stage takes a finished sub-block in four steps (remaining values
+with the place of each in the list of remaining levels, levels by rank with
+the hidden sign and the range check, positions in raster order, beats). The
 hidden sign is negative when the sum of the sub-block's levels is odd. The
 header beat and ``done_valid_o`` wait until every request of the block,
 including dropped ones, has its result. ``done_valid_o`` pulses in the cycle
@@ -166,8 +217,9 @@ Stall causes
 The request side is idle when more than one result is outstanding, and in
 these cases:
 
-* the last position, for one cycle after each prefix and until the decoded
-  last position is registered;
+* the last position, for one cycle after each prefix and until a cycle after
+  the decoded last position is registered, when its sub-block's contexts
+  are registered;
 * the first remaining-level group of a sub-block with few signs, until the
   greater2 result is registered;
 * a remaining-level group whose result is neither all ones nor the end: the
@@ -217,7 +269,14 @@ order, ranks, flags, signs, remaining levels, last position and the record
 checks), then ``slp_hevc_enc_emit``. There a walker writes the item's
 regular bins with their contexts, two per cycle, into an eight-entry queue,
 and a builder writes the item's bypass strings (last position suffixes,
-signs, then two remaining levels per cycle) into a 96-bit buffer. Each
+signs, then two remaining levels per cycle) into a 96-bit buffer. The
+builder is three stages: it picks the next step of an item (a suffix, the
+signs, or the next two remaining levels with their Rice parameters), the
+second stage binarizes the levels, and the third joins the step's strings to
+the buffer once both fit and, at the end of a segment, the segment queue has
+room. The walker registers the bin counts of each syntax element and the
+neighbor flags of an item when it takes the item, and the record reader
+marks the nonzero coefficients of a sub-block as it forms the item. Each
 request carries two regular bins, or one where a bypass string follows, or
 up to four bypass bins of one string. Regular bins pair across syntax
 elements and across empty sub-blocks, and bypass bins run across signs and
@@ -276,7 +335,9 @@ latency (two to five cycles) and backpressure, which applies ``cond``,
 syntax with random values, checks every context and flags ``NextIndex`` on
 the first bin's own context. Records and done responses are compared with
 the blocks. The encoder's requests are compared bin by bin, with random
-record gaps and engine backpressure.
+record gaps and engine backpressure. The test fails unless every candidate
+that a result can pick on the decoder's request side was picked at least
+once.
 
 Random blocks cover every size, component and scan, with and without sign
 hiding and transquant bypass. Directed blocks cover a 32x32 block with the
@@ -301,7 +362,7 @@ luma blocks, the walks reach these rates (seed 1):
      - Encoder, bins per cycle
    * - sparse
      - 1.52
-     - 1.90
+     - 1.93
    * - mixed
      - 1.71
      - 2.29

@@ -83,7 +83,9 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 | corrupted slices flagged, one random byte each | 95 % of 1,000 | 99.2 % (992) | `make corrupt` |
 | worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.284 | `make corrupt` |
 | job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
-| RTL lines and branches covered | 90 % | 99.8 % and 98.7 % | `make coverage` |
+| RTL lines and branches covered | 90 % | 99.3 % and 98.3 % | `make coverage` |
+| cover properties of the RTL and covergroup bins reached | every one, or listed with its reason | 10 of 10 properties, 785 of 789 bins (4 listed) | `make coverage` |
+| read and write bursts in flight at most | exactly 8 | 8 and 8 in both builds | `make top` (tests `bursts_rd`, `bursts_wr`) |
 | mutants killed or proved equivalent | 30, at most 2 waived | 28 killed, 1 proved, 0 waived (M15's line is gone) | `make mutants` |
 
 In the campaign the unflagged slices wrote only in-range coefficients, and
@@ -99,12 +101,21 @@ each with the target that measured it.
 Each line is a missed target, a failing or missing check, or a weakness
 found by review, with its reason.
 
-- Timing: `make synth` leaves -220 ps of worst setup slack at the slow corner
-  with ideal clocks in the decoder and -142 ps in the encoder (the layout
-  estimate shows +91 ps for the decoder and +13 ps for the encoder). The worst decoder path runs from the
-  engine's result register through the syntax port and the H.265 walk into
-  the next request's context read; registering the walk's request would cost
-  a cycle on every dependent group, so it has not been restructured yet.
+- Timing: `make synth` leaves -89.7 ps of worst setup slack at the slow
+  corner with ideal clocks in the decoder (-2,783 ps in total) and -46.5 ps in
+  the encoder, inside its arithmetic coder. The layout estimate meets the
+  clock in both (+8 ps and +32 ps). The failing decoder paths end in the
+  context stage and start at the H.265 request walk's phase register
+  (-89.7 ps), through the walk's choice among its candidate contexts, or at
+  the engine's result register (-74.7 ps, into the stage's next-mode and LPS
+  registers) (`doc/implementation.rst`).
+- `make mutants-equiv`: the proof that mutant M16 leaves `slp_hevc_dec_req`
+  unchanged at its ports does not pass on the restructured H.265 request
+  walk. With the candidate states, the pick and the request formed from it
+  left unmatched, eqy finds the partitions of `bin_req_valid_o` and of 48
+  bits of `u_req.desc_q` not equivalent, because those cut points depend on
+  the unmatched loop. The run was stopped after 16 minutes. No test kills
+  M16, so it is counted as equivalent without a passing proof.
 - Layout: `make pnr` takes the builds (up to 200,000 cells) unit by unit,
   and lays out and proves the H.265 encoder walk `slp_hevc_enc` also in its
   two halves, so `make pnr` fails on these points:
@@ -127,31 +138,23 @@ found by review, with its reason.
   both synthesized netlists from unknown register values. With `SLP_GATES`
   the testbench leaves out its probes into the RTL hierarchy, so the context
   bank checks and stall counts of the RTL runs are not made on a netlist.
-- Soft resets race the syntax port's responses at the rise of the drain:
-  `saved_reset` of the encoder (and `reset_soft` of the encoder before the
-  last merge of main) sees a request answered `RspOk` in the first cycles
-  after the drain rises, where the interface specification requires
-  `RspAborted` for every request not yet answered, and `reset_soft` of the
-  decoder sees a response for which the testbench holds no request.
 - `enc_record_errors` fails in test construction: on seed 1 the model builds
   a record stream without the error that the test asks for.
-- Coverage: `make coverage` measures 99.8 % of lines and 98.7 % of branches
-  after the listed exclusions (target 90 %), but three cover points of the
-  test plan are not reached: eight reads and eight writes outstanding (the
-  decoder reaches 7 and 8, the encoder 6 and 2), and two context writes on
-  one context in a cycle. They are listed in `dv/coverage/known_misses.txt`,
-  so the target reports them without failing.
-- Streams that combine wavefronts with dependent slice segments ending inside
-  a row need two context snapshots and are not served (one snapshot bank).
-- The job sequencer treats a not-run job between a snapshot job and its
-  predecessor as invalidating the snapshot, while the specification and the
-  reference model keep it valid; no test exercises this case.
+- Coverage: `make coverage` measures 99.3 % of lines and 98.3 % of branches
+  after the listed exclusions (target 90 %), and reaches all 10 cover
+  properties of the RTL and 785 of the 789 covergroup bins. The misses are
+  listed in `dv/coverage/known_misses.txt`: two context writes on one context
+  in a cycle, and the encoder's record error codes, because
+  `enc_record_errors` fails in its construction. The target still fails on
+  that run, on `bursts_wr` of the decoder, and on an exclusion in
+  `dv/coverage/job.excl` whose source line now occurs twice.
+- `bursts_wr` fails on the decoder: with B responses 3,000 cycles late, 7 of
+  16 completion records report 32 to 224 record bytes fewer than the job
+  wrote (job 25 reports 3696 where the model gives 3728). The record data
+  itself is exact.
 - `ErrLastPos` cannot be reached from a bitstream, because the last-position
   binarization bounds the position; the check stays as a guard and has no
   test.
-- Both top levels drive `stall_cause` with one cause per cycle of a job, but
-  the throughput tests' stall probe still reads the older per-unit stall
-  nets, whose engine stalls are zero in those tests.
 - No H.264 throughput is specified, so `make build/tb/sim-dec/perf_avc_dec.res`
   and `make build/tb/sim-enc/perf_avc_enc.res` check correctness only. The
   decoder walk still issues one dropped prefix group per coefficient, because

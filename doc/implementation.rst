@@ -266,15 +266,18 @@ of the RTL runs are not made on a netlist.
 Results
 -------
 
-The figures below name the commit of the RTL that they were measured on. The
-RTL of commit b849c44 gave the area figures before the bus buffers moved to
-the register-file macros and the two top levels were folded into one core
-(``slp_core``). Every other figure was measured on the RTL of commit 3840839,
-which holds both changes, with the constraints and scripts described here.
-The setup figures of the H.265 walks and the watchdog in the table after
-the named paths were measured on commits 1ce3d14 and efc2524.
+Each figure below names the commit of the RTL that it was measured on, with
+the constraints and scripts described here. The RTL of commit b849c44 gave
+the area figures before the bus buffers moved to the register-file macros and
+the two top levels were folded into one core (``slp_core``). The RTL of commit
+3840839 holds both changes and gave the area after them and the layouts of
+every unit and build. The RTL of commit aa90e42 adds the restructured H.265
+walks and watchdog, and gave the synthesis of the builds, the gate-level
+simulation and a second layout of the units that it changed. The setup
+figures of the H.265 walks and the watchdog in the table after the named
+paths were measured on commits 1ce3d14 and efc2524.
 
-Synthesis of the builds (``make synth``, RTL of 3840839):
+Synthesis of the builds (``make synth``, RTL of aa90e42):
 
 .. list-table::
    :header-rows: 1
@@ -284,28 +287,28 @@ Synthesis of the builds (``make synth``, RTL of 3840839):
      - ``slp_cabac_enc``
      - Target
    * - cells
-     - 181,781
-     - 143,084
+     - 186,718
+     - 142,713
      -
    * - registers
-     - 38,448
-     - 32,186
+     - 39,635
+     - 32,601
      -
    * - cell area, macros included
-     - 27,730.0 um2
-     - 22,619.1 um2
+     - 28,651.6 um2
+     - 22,684.3 um2
      -
    * - slack by the layout estimate
-     - +91 ps
-     - +13 ps
+     - +8 ps
+     - +32 ps
      - 0 ps or more at 3,000 ps
    * - worst slack, ideal clocks (``wns.rpt``)
-     - -219.7 ps
-     - -142.5 ps
+     - -89.7 ps
+     - -46.5 ps
      - 0 ps or more
    * - total negative slack, ideal clocks (``tns.rpt``)
-     - -18,175.0 ps
-     - -9,659.3 ps
+     - -2,782.6 ps
+     - -46.5 ps
      - 0 ps
    * - macros
      - one ``fakeram7_256x32`` in ``u_core.u_nbr``, three
@@ -409,7 +412,7 @@ the macros.
      - 181,781 cells, 38,448 registers, 27,730.0 um2
      - 143,084 cells, 32,186 registers, 22,619.1 um2
 
-Named paths of the decoder (``make synth``, RTL of 3840839), by ideal clocks:
+Named paths of the decoder (``make synth``, RTL of aa90e42), by ideal clocks:
 
 .. list-table::
    :header-rows: 1
@@ -418,23 +421,25 @@ Named paths of the decoder (``make synth``, RTL of 3840839), by ideal clocks:
      - Worst path
      - Slack
    * - ``decision_loop``, ``two_bin_decision``
-     - ``u_arith.range_q[7]`` back to itself
-     - +366.9 ps
+     - ``u_arith.range_q[7]`` to ``u_arith.range_q[6]``
+     - +408.9 ps
    * - ``context_read``
-     - ``u_core.u_ctx.u_active.states_q[1293]`` to
-       ``u_arith.u_ctx/a_row_q[51]``
-     - +1,584.2 ps
+     - ``u_core.u_ctx.u_active.states_q[782]`` to
+       ``u_arith.u_ctx/a_row_q[30]``
+     - +1,451.1 ps
    * - ``context_stage``
-     - ``u_arith.res_q[17]`` to ``u_arith.u_ctx/a_row_q[51]``
-     - -219.7 ps
+     - ``u_hevc.u_req.seq_q[93]`` to ``u_arith.u_ctx/a_row_q[30]``
+     - -89.7 ps
    * - ``bypass_commit``
-     - ``u_arith.used_q[0]`` to ``u_arith.u_ctx/a_row_q[67]``
-     - +2.6 ps
+     - ``u_arith.used_q[3]`` to ``u_arith.u_ctx/a_row_q[30]``
+     - -14.1 ps
 
-The two-bin decision loop and the bypass commit meet the clock. The worst path
-of the decoder ends in the context stage but starts at the result register of
-the engine: the result goes through the port and the H.265 walk into the next
-request, whose context is then read. The bank read alone leaves 1.6 ns.
+The two-bin decision loop meets the clock. The worst path of the decoder ends
+in the context stage and starts at the phase register of the H.265 request
+walk: the phase chooses the walk's candidate states, whose contexts go through
+the port into the bank read. The bypass commit now also ends short of the
+clock by ideal clocks, into the same context stage register. The bank read
+alone leaves 1.5 ns.
 
 Setup paths of the H.265 walks and the watchdog (``make synth``), worst slack
 with ideal clocks, before (commit 1ce3d14) and after (commit efc2524):
@@ -592,7 +597,7 @@ routed and no violation in the router's DRC report.
      - +627.7 ps
      - +49.6 ps
      - +10.9 ps
-     - not run
+     - no answer
    * - ``slp_hevc_enc_prep``
      - 5,895
      - +333.6 ps
@@ -627,7 +632,8 @@ zero (``SETUP_SLACK_MARGIN``), came out worse (-11.4 ps), so that setting was
 not kept. The routed netlist is proved equal to the RTL.
 
 The proof of the whole ``slp_hevc_enc`` ended without an answer after its
-hour (exit 2). The open points rest on the record header
+hour (exit 2), with 105 compare points open, among them ``err_o[0]``,
+``err_o[1]``, ``err_o[3]``, ``err_o[5]`` and ``err_o[8]``. The open points rest on the record header
 check of the unit's own reader logic, which compares the field ``sb_count``
 of the header with the number of set bits of its 64-bit ``bitmap``. On the
 RTL of commit b849c44 these jobs on the synthesized netlist of the unit also
@@ -641,6 +647,91 @@ the count of 64 bits with a 7-bit input into one register also ended without
 an answer after five minutes, whether the count was written as a chain of 64
 additions or as a tree of four-bit sums. The halves hold none of this logic
 and are proved in under two minutes each.
+
+The units that the RTL of commit aa90e42 changed were laid out and proved
+again on it (``make pnr-<unit>``), with every signal net routed and no
+violation in the router's DRC report:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Equivalence
+   * - ``slp_job``
+     - 62,855
+     - +283.2 ps
+     - +727.1 ps
+     - +49.1 ps
+     - +10.7 ps
+     - proved
+   * - ``slp_err``
+     - 2,470
+     - +316.5 ps
+     - +1,199.4 ps
+     - +22.9 ps
+     - +11.8 ps
+     - proved
+   * - ``slp_port_dec``
+     - 3,690
+     - +526.6 ps
+     - +844.7 ps
+     - +24.9 ps
+     - +15.1 ps
+     - proved
+   * - ``slp_avc_dec``
+     - 3,748
+     - +295.8 ps
+     - +732.7 ps
+     - +43.8 ps
+     - +13.7 ps
+     - proved
+   * - ``slp_hevc_dec``
+     - 33,463
+     - +64.1 ps
+     - +625.3 ps
+     - +48.2 ps
+     - +13.8 ps
+     - proved
+   * - ``slp_port_enc``
+     - 3,190
+     - +560.9 ps
+     - +856.6 ps
+     - +16.5 ps
+     - +13.7 ps
+     - proved
+   * - ``slp_avc_enc``
+     - 3,343
+     - +863.2 ps
+     - +1,004.6 ps
+     - +23.3 ps
+     - +17.1 ps
+     - proved
+   * - ``slp_hevc_enc_prep``
+     - 5,762
+     - +770.8 ps
+     - +1,040.3 ps
+     - +36.0 ps
+     - +15.8 ps
+     - proved
+   * - ``slp_hevc_enc_emit``
+     - 7,888
+     - +671.4 ps
+     - +1,000.2 ps
+     - +34.3 ps
+     - +14.2 ps
+     - proved
+
+On this RTL ``slp_hevc_dec`` meets setup at WC by 64.1 ps, and ``slp_job``
+routes without a DRC violation, meets setup and hold and is proved, where its
+layout on the RTL of 3840839 did not finish. The placement of the
+register-file macros and the cells around their pins decides whether the
+router closes, so the margin at those pins is small. The whole builds and the whole
+``slp_hevc_enc`` were not laid out again on this RTL.
 
 Layout of the whole builds (``make pnr``, RTL of 3840839):
 
@@ -690,7 +781,7 @@ clean and met setup and hold at both corners. Its worst setup path at WC runs
 from the engine reset synchronizer (``u_core.u_eng_rst.sync_q[1]``) to
 ``u_core.u_err.elapsed_q[33]``.
 
-Gate-level simulation (``make gate-sim``, RTL of 3840839) passed every run
+Gate-level simulation (``make gate-sim``, RTL of aa90e42) passed every run
 on the netlists of both builds, started from unknown register values. The
 ``control_outputs_known`` assertion held in every run. Its failure was
 checked once by hand on a copy of the decoder netlist of commit b849c44 in
@@ -732,23 +823,27 @@ value, and the run then failed on the first clock of the reset.
 Not run or not passed
 ---------------------
 
-* ``slp_job`` and the whole decoder do not finish their layouts
-  (``make pnr``). The router leaves spacing faults and shorts at the
-  M4 pins of the ``fakeregfile`` macros, and the final extraction refuses
-  the layout. Neither is timed, and ``slp_job`` is not proved.
-  The whole encoder routes clean and meets setup and hold at both
-  corners.
-* ``slp_hevc_dec`` misses setup at WC in its unit layout by 6.7 ps (total
-  -26.9 ps), from ``bin_res_i[18]`` to ``bin_req_o[84]``, so ``make pnr``
-  fails. Its routed netlist is proved equal to the RTL.
+* ``slp_job`` and the whole decoder do not finish their layouts on the RTL
+  of 3840839 (``make pnr``). The router leaves spacing faults and shorts at
+  the M4 pins of the ``fakeregfile`` macros, and the final extraction refuses
+  the layout. Neither is timed, and ``slp_job`` is not proved. On the RTL
+  of aa90e42 ``slp_job`` routes clean and passes.
+  The whole encoder routes clean and meets setup and hold at both corners.
+* ``slp_hevc_dec`` missed setup at WC in its unit layout by 6.7 ps (total
+  -26.9 ps) on the RTL of 3840839, from ``bin_res_i[18]`` to
+  ``bin_req_o[84]``. On the RTL of aa90e42 it meets setup by 64.1 ps and is
+  proved.
 * The proof of the whole ``slp_hevc_enc`` ends without an answer, so
   ``make pnr`` fails on it. Both halves are proved, but the reader logic of
   ``slp_hevc_enc`` outside them is not.
+* The whole builds and the whole ``slp_hevc_enc`` were not laid out again on
+  the RTL of aa90e42, and the units that it left unchanged keep their figures
+  of 3840839.
 * No proof covers the routed netlists of the whole builds, nor the glue of
   the top modules and ``slp_core``.
 * The ideal-clock slack of synthesis (``make synth``) is negative in both
   builds: -89.7 ps in the decoder (``u_hevc.u_req.seq_q[93]`` to
-  ``u_arith.u_ctx/a_row_q[30]``, 45 cells, commit efc2524), where the H.265
+  ``u_arith.u_ctx/a_row_q[30]``, 45 cells, commits efc2524 and aa90e42), where the H.265
   walk's phase register chooses the candidate whose contexts are read in the
   same cycle, and -46.5 ps in the encoder (``u_arith.u_out.run_q[4]`` to
   ``u_arith.u_out.run_q[34]``). The estimate of the layout meets the clock in

@@ -615,13 +615,13 @@ routed and no violation in the router's DRC report.
 
 ``slp_job`` did not finish its layout. Detailed routing left 320 violations
 (174 metal spacing, 74 shorts, 65 end-of-line keep-out, 6 end-of-line spacing,
-1 corner spacing) around the pins of a ``fakeregfile`` macro on M4 and M5, and
-the extraction of the final report then refused the layout because of the
-shorts (74 faults), so the unit was neither timed nor proved. A second layout of the
-same netlist with a macro halo of 6 um in place of 4 um, outside
+1 corner spacing) around the pins of a ``fakeregfile`` macro on M4 and M5,
+and the extraction of the final report then refused the layout because of the
+shorts, so the unit was neither timed nor proved. A second layout of the same
+netlist with a macro halo of 6 um in place of 4 um, outside
 ``pnr/config.mk``, removed the shorts but still left 314 violations (105 metal
-spacing, 105 end-of-line spacing, 53 corner spacing, 51 end-of-line keep-out),
-so the halo was not changed.
+spacing, 105 end-of-line spacing, 53 corner spacing, 51 end-of-line
+keep-out), so the halo was not changed.
 
 The setup miss of ``slp_hevc_dec`` runs from ``bin_res_i[18]`` to
 ``bin_req_o[84]`` through 34 cells: the walk forms its next bin request from
@@ -633,20 +633,20 @@ not kept. The routed netlist is proved equal to the RTL.
 
 The proof of the whole ``slp_hevc_enc`` ended without an answer after its
 hour (exit 2), with 105 compare points open, among them ``err_o[0]``,
-``err_o[1]``, ``err_o[3]``, ``err_o[5]`` and ``err_o[8]``. The open points rest on the record header
-check of the unit's own reader logic, which compares the field ``sb_count``
-of the header with the number of set bits of its 64-bit ``bitmap``. On the
-RTL of commit b849c44 these jobs on the synthesized netlist of the unit also
-ended without an answer within 10 to 20 minutes: the unit as synthesized for
-layout, the unit synthesized with the borders of the two halves held, the
-unit synthesized with every register of the source kept and paired one to one,
-the unit synthesized without the rewrites that are hardest to prove, and the
+``err_o[1]``, ``err_o[3]``, ``err_o[5]`` and ``err_o[8]``. These error bits
+come from the unit's own reader logic, whose record header check compares the
+field ``sb_count`` of the header with the number of set bits of its 64-bit
+``bitmap``. On the RTL of commit b849c44 these jobs on synthesized netlists of
+the unit also ended without an answer after 10 to 20 minutes, each with the
+same error bits open: the unit as synthesized for layout, the unit
+synthesized with every register of the source kept, the same netlist with its
+registers paired one to one against a word-level reference of the source, the
+unit synthesized without the rewrites that are hardest to prove, and the
 reader logic alone with both halves as black boxes (2,888 cells, 109 points
-open, all of them bits of ``err_o``). A module of 108 cells that only compares
-the count of 64 bits with a 7-bit input into one register also ended without
-an answer after five minutes, whether the count was written as a chain of 64
-additions or as a tree of four-bit sums. The halves hold none of this logic
-and are proved in under two minutes each.
+open). A module of 108 cells that only compares the count of 64 bits with a
+7-bit input into one register also ended without an answer after five
+minutes, whether the count was written as a chain of 64 additions or as a tree
+of four-bit sums. The halves hold none of this logic and are proved.
 
 The units that the RTL of commit aa90e42 changed were laid out and proved
 again on it (``make pnr-<unit>``), with every signal net routed and no

@@ -272,12 +272,13 @@ the area figures before the bus buffers moved to the register-file macros and
 the two top levels were folded into one core (``slp_core``). The RTL of commit
 3840839 holds both changes and gave the area after them and the layouts of
 every unit and build. The RTL of commit aa90e42 adds the restructured H.265
-walks and watchdog, and gave the synthesis of the builds, the gate-level
-simulation and a second layout of the units that it changed. The setup
-figures of the H.265 walks and the watchdog in the table after the named
-paths were measured on commits 1ce3d14 and efc2524.
+walks and watchdog, and gave the gate-level simulation and a second layout of
+the units that it changed. The synthesis of the builds and the named paths
+were measured on the RTL of commit a3ba4c0, and the two tables after the
+named paths give the setup figures of commits 1ce3d14, efc2524, aa90e42 and
+a3ba4c0.
 
-Synthesis of the builds (``make synth``, RTL of aa90e42):
+Synthesis of the builds (``make synth``, RTL of a3ba4c0):
 
 .. list-table::
    :header-rows: 1
@@ -287,28 +288,28 @@ Synthesis of the builds (``make synth``, RTL of aa90e42):
      - ``slp_cabac_enc``
      - Target
    * - cells
-     - 186,718
-     - 142,713
+     - 188,661
+     - 142,300
      -
    * - registers
-     - 39,635
+     - 39,632
      - 32,601
      -
-   * - cell area, macros included
-     - 28,651.6 um2
-     - 22,684.3 um2
+   * - cell area
+     - 28,793.0 um2
+     - 22,668.8 um2
      -
    * - slack by the layout estimate
-     - +8 ps
-     - +32 ps
+     - +17 ps
+     - +43 ps
      - 0 ps or more at 3,000 ps
    * - worst slack, ideal clocks (``wns.rpt``)
-     - -89.7 ps
-     - -46.5 ps
+     - -35.9 ps
+     - +63.3 ps
      - 0 ps or more
    * - total negative slack, ideal clocks (``tns.rpt``)
-     - -2,782.6 ps
-     - -46.5 ps
+     - -230.1 ps
+     - 0 ps
      - 0 ps
    * - macros
      - one ``fakeram7_256x32`` in ``u_core.u_nbr``, three
@@ -412,7 +413,7 @@ the macros.
      - 181,781 cells, 38,448 registers, 27,730.0 um2
      - 143,084 cells, 32,186 registers, 22,619.1 um2
 
-Named paths of the decoder (``make synth``, RTL of aa90e42), by ideal clocks:
+Named paths of the decoder (``make synth``, RTL of a3ba4c0), by ideal clocks:
 
 .. list-table::
    :header-rows: 1
@@ -421,25 +422,24 @@ Named paths of the decoder (``make synth``, RTL of aa90e42), by ideal clocks:
      - Worst path
      - Slack
    * - ``decision_loop``, ``two_bin_decision``
-     - ``u_arith.range_q[7]`` to ``u_arith.range_q[6]``
-     - +408.9 ps
+     - ``u_arith.range_q[7]`` to ``u_arith.offset_q[3]``
+     - +258.4 ps
    * - ``context_read``
-     - ``u_core.u_ctx.u_active.states_q[782]`` to
-       ``u_arith.u_ctx/a_row_q[30]``
-     - +1,451.1 ps
+     - ``u_ctx.u_active.states_q[847]`` to ``u_arith.u_ctx/a_row_q[49]``
+     - +1,538.9 ps
    * - ``context_stage``
-     - ``u_hevc.u_req.seq_q[93]`` to ``u_arith.u_ctx/a_row_q[30]``
-     - -89.7 ps
+     - ``u_avc.u_desc.rd_ptr_q[1]`` to ``u_arith.u_ctx/a_row_q[45]``
+     - -35.9 ps
    * - ``bypass_commit``
-     - ``u_arith.used_q[3]`` to ``u_arith.u_ctx/a_row_q[30]``
-     - -14.1 ps
+     - ``u_arith.used_q[3]`` to ``u_arith.u_ctx/a_row_q[45]``
+     - +100.6 ps
 
-The two-bin decision loop meets the clock. The worst path of the decoder ends
-in the context stage and starts at the phase register of the H.265 request
-walk: the phase chooses the walk's candidate states, whose contexts go through
-the port into the bank read. The bypass commit now also ends short of the
-clock by ideal clocks, into the same context stage register. The bank read
-alone leaves 1.5 ns.
+The two-bin decision loop meets the clock. The 11 failing endpoints are bits
+of the context stage's row register ``a_row_q``, and every one has its worst
+path from the H.264 walk's descriptor read pointer, through that walk's
+request, the port, the bank read and the row lookup. Of the endpoints whose
+worst path starts in the H.265 request walk, the worst has +79.9 ps. The bank
+read alone leaves 1.5 ns.
 
 Setup paths of the H.265 walks and the watchdog (``make synth``), worst slack
 with ideal clocks, before (commit 1ce3d14) and after (commit efc2524):
@@ -478,12 +478,50 @@ with ideal clocks, before (commit 1ce3d14) and after (commit efc2524):
      - +56 ps
      - +32 ps
 
-The targets are those of the synthesis table above. The worst path of the
-encoder runs inside its arithmetic coder, from ``u_arith.u_out.run_q[4]`` to
-``u_arith.u_out.run_q[34]``. The encoder emit stage builds, binarizes and
+The targets are those of the synthesis table above. The encoder emit stage builds, binarizes and
 inserts its bypass strings in three stages, and the watchdog sums its budget
 in three steps of adders no wider than 33 bits. The worst path into
 ``u_core`` of the decoder is in ``u_err`` too, with +92.7 ps.
+
+Setup paths of the context stage and of the encoder's output stage
+(``make synth``), with ideal clocks, before (commit aa90e42) and after
+(commit a3ba4c0):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before
+     - After
+   * - decoder, endpoints whose worst path starts in the H.265 request walk
+     - -89.7 ps, 51 failing
+     - +79.9 ps, none failing
+   * - decoder, endpoints whose worst path starts at the engine's result
+       register
+     - -74.7 ps, 39 failing
+     - none among the 200 worst endpoints (down to +216.5 ps)
+   * - decoder, endpoints whose worst path starts in the H.264 walk
+     - not reported, behind worse paths from the H.265 walk
+     - -35.9 ps, 11 failing
+   * - encoder, outstanding-run counter ``u_arith.u_out.run_q``
+     - -46.5 ps
+     - none among the 200 worst endpoints (down to +471.7 ps)
+   * - decoder build, worst slack / total negative slack
+     - -89.7 ps / -2,782.6 ps
+     - -35.9 ps / -230.1 ps
+   * - decoder build, slack by the layout estimate
+     - +8 ps
+     - +17 ps
+   * - encoder build, worst slack / total negative slack
+     - -46.5 ps / -46.5 ps
+     - +63.3 ps / 0 ps
+   * - encoder build, slack by the layout estimate
+     - +32 ps
+     - +43 ps
+
+The H.265 request side forms a request for each of its four candidates and
+the result picks among finished requests. The encoder's run counter keeps
+whole 64-bit words apart from the bits below a word.
 
 Layout of the units (``make pnr``, RTL of 3840839). Cells are those of the
 routed netlist without fill, decap and tap cells, macros included. The target
@@ -841,13 +879,11 @@ Not run or not passed
   of 3840839.
 * No proof covers the routed netlists of the whole builds, nor the glue of
   the top modules and ``slp_core``.
-* The ideal-clock slack of synthesis (``make synth``) is negative in both
-  builds: -89.7 ps in the decoder (``u_hevc.u_req.seq_q[93]`` to
-  ``u_arith.u_ctx/a_row_q[30]``, 45 cells, commits efc2524 and aa90e42), where the H.265
-  walk's phase register chooses the candidate whose contexts are read in the
-  same cycle, and -46.5 ps in the encoder (``u_arith.u_out.run_q[4]`` to
-  ``u_arith.u_out.run_q[34]``). The estimate of the layout meets the clock in
-  both builds.
+* The ideal-clock slack of synthesis (``make synth``, RTL of a3ba4c0) is
+  negative in the decoder: -35.9 ps (total -230.1 ps) from the H.264 walk's
+  descriptor read pointer (``u_avc.u_desc.rd_ptr_q[1]``) into the context
+  stage (``u_arith.u_ctx/a_row_q[45]``). The encoder meets the clock
+  (+63.3 ps), and the layout estimate meets it in both builds.
 * With a hold uncertainty of 60 ps, hold repair reached its buffer limit in
   ``slp_ctx``, ``slp_arith_dec``, ``slp_avc_dec`` and ``slp_port_dec`` and hold
   failed at BC by up to 17.2 ps. The hold uncertainty is 20 ps since, for the

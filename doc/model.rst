@@ -225,7 +225,8 @@ return an ``slp_result``.
        ``CTRL.ABORT`` while it waits for its begin (``ErrHostAbort``, the
        default), a read error or invalid tables
    * - ``reset()``
-     - nothing, because a reset of the engine leaves saved sets in memory
+     - forgets the saved sets of both directions (a reset of the engine
+       leaves sets in memory and has no counterpart in the model)
    * - ``keep_trace``
      - when set, results carry every bin in ``bin_trace``
 
@@ -240,20 +241,19 @@ The model holds a sparse byte memory of saved sets for each direction
 (``enc_sets`` and ``dec_sets``). The testbench runs a script through the
 encoder for its bytes and then through the decoder, and with one memory a
 job that overwrites the set it starts from would find its own set at the
-second run. A job with ``init_saved``
-starts from the 512 bytes at ``init_addr`` with bit 7 dropped, and bytes
-never written read as 0. Every snapshot of a kind that the job enables is
-recorded with its address and the whole bank, and written to memory in
-request order when the job ends, also when an error ends the job after the
-snapshot. A job therefore sees every set of the jobs before it, which is
-what the engine's ordering of saved-set reads behind pending writes
-guarantees. A snapshot of a kind that the job does not enable is
-``ErrSnapshotInvalid`` of the request. A ``TermEndOfSlice`` request with
-``save_end`` whose bin is 1 takes a ``SnapDep`` snapshot before the trailing
-check, so a trailing error keeps the set. ``save_end`` on any other
-terminate is ignored. The descriptor checks include the 512-byte alignment
-of the init address when ``init_saved`` is set and of each enabled save
-address.
+second run. A job with ``init_saved`` starts from the 512 bytes at
+``init_addr`` with bit 7 dropped, and bytes never written read as 0. Every
+snapshot of a kind that the job enables is recorded with its address and the
+whole bank, and written to memory in request order when the job ends, also
+when an error ends the job after the snapshot. A job therefore sees every
+set of the jobs before it, which is what the engine's ordering of saved-set
+reads behind pending writes guarantees. A snapshot of a kind that the job
+does not enable is ``ErrSnapshotInvalid`` of the request. A
+``TermEndOfSlice`` request with ``save_end`` whose bin is 1 takes a
+``SnapDep`` snapshot before the trailing check, so a trailing error keeps
+the set. ``save_end`` on any other terminate is ignored. The descriptor
+checks include the 512-byte alignment of the init address when
+``init_saved`` is set and of each enabled save address.
 
 .. list-table::
    :header-rows: 1
@@ -265,8 +265,6 @@ address.
      - memory content of both directions that a host wrote itself
    * - ``read_set(encoder, addr)``, ``set_byte(encoder, addr)``
      - a set as a restoring job would read it, and one stored byte
-   * - ``clear_sets()``
-     - forgets the memory of both directions
 
 .. list-table:: ``slp_result`` fields
    :header-rows: 1
@@ -304,12 +302,14 @@ address.
      - every bin as ``slp_bin_t`` (kind, context, value)
 
 ``stats()`` and ``cmpl(tag)`` pack the counts as ``slp_job_stats_t`` and as
-the completion record without the cycle count. ``saved_write_error(kind)``
-applies an error response to a set of that kind, which the model cannot
-see: the flag of the kind is cleared, and the code becomes ``ErrAxiWrite``
-unless the job already failed. ``saved_by_addr(last)`` gives the last set
-written to each address, which memory holds after the job. Terminate bins and blocks
+the completion record without the cycle count. Terminate bins and blocks
 saturate at 65535 there, while the result fields keep the full counts.
+
+``saved_write_error(kind)`` applies an error response to a set of that kind,
+which the model cannot see: the flag of the kind is cleared, and the code
+becomes ``ErrAxiWrite`` unless the job already failed.
+``saved_by_addr(last)`` gives the last set written to each address, which
+memory holds after the job.
 
 Responses
 ~~~~~~~~~
@@ -419,8 +419,8 @@ constructor, so a seed gives the same jobs in every simulator.
        residual blocks of every size and component, I_PCM and pcm_flag
        paths with raw bytes, snapshots and end_of_slice_flag bins; each
        snapshot enables its kind in the descriptor and leaves the address
-       to the host, and a job that enables ``SnapDep`` may set
-       ``save_end`` on its final ``TermEndOfSlice``
+       to the host, and a job that enables ``SnapDep`` sets ``save_end`` on
+       its final terminate
    * - ``hevc_throughput_job(blocks, tag, sign_hiding)``
      - the throughput workload: H.265 16x16 and 32x32 luma blocks at QP 22
    * - ``corner_last_final(log2_size, c_idx, scan_idx, sign_hiding)``

@@ -101,14 +101,13 @@ each with the target that measured it.
 Each line is a missed target, a failing or missing check, or a weakness
 found by review, with its reason.
 
-- Timing: `make synth` leaves -89.7 ps of worst setup slack at the slow
-  corner with ideal clocks in the decoder (-2,783 ps in total) and -46.5 ps in
-  the encoder, inside its arithmetic coder. The layout estimate meets the
-  clock in both (+8 ps and +32 ps). The failing decoder paths end in the
-  context stage and start at the H.265 request walk's phase register
-  (-89.7 ps), through the walk's choice among its candidate contexts, or at
-  the engine's result register (-74.7 ps, into the stage's next-mode and LPS
-  registers) (`doc/implementation.rst`).
+- Timing: `make synth` leaves -35.9 ps of worst setup slack at the slow
+  corner with ideal clocks in the decoder (-230 ps in total, 11 endpoints).
+  The encoder meets the clock (+63.3 ps). The layout estimate meets the
+  clock in both (+17 ps and +43 ps). The failing decoder paths start at the
+  H.264 walk's descriptor read pointer and end in the context stage's row
+  register, through the walk's request, the port, the bank read and the row
+  lookup (`doc/implementation.rst`).
 - `make mutants-equiv`: the proof that mutant M16 leaves `slp_hevc_dec_req`
   unchanged at its ports does not pass on the restructured H.265 request
   walk. With the candidate states, the pick and the request formed from it
@@ -136,8 +135,11 @@ found by review, with its reason.
   both synthesized netlists from unknown register values. With `SLP_GATES`
   the testbench leaves out its probes into the RTL hierarchy, so the context
   bank checks and stall counts of the RTL runs are not made on a netlist.
-- `enc_record_errors` fails in test construction: on seed 1 the model builds
-  a record stream without the error that the test asks for.
+- The encoder's snapshot waits for the engine to code every earlier bin,
+  although only their context writes matter, so it is answered up to 39
+  cycles after the previous response where the decoder takes 36
+  (`make build/tb/sim-enc/saved_wpp_dep.res`). The interface specification
+  first stated 36 for both and now gives the encoder's figure.
 - Coverage: `make coverage` measures 99.3 % of lines and 98.3 % of branches
   after the listed exclusions (target 90 %), and reaches all 10 cover
   properties of the RTL and 785 of the 789 covergroup bins. The misses are

@@ -272,8 +272,9 @@ the area figures before the bus buffers moved to the register-file macros and
 the two top levels were folded into one core (``slp_core``). The RTL of commit
 3840839 holds both changes and gave the area after them and the layouts of
 every unit and build. The RTL of commit aa90e42 adds the restructured H.265
-walks and watchdog, and gave the gate-level simulation and a second layout of
-the units that it changed. The synthesis of the builds and the named paths
+walks and watchdog, and gave a second layout of the units that it changed and
+of the whole decoder. The gate-level simulation ran on the RTL of commit
+90b1969. The synthesis of the builds and the named paths
 were measured on the RTL of commit a3ba4c0, and the two tables after the
 named paths give the setup figures of commits 1ce3d14, efc2524, aa90e42 and
 a3ba4c0.
@@ -768,8 +769,37 @@ On this RTL ``slp_hevc_dec`` meets setup at WC by 64.1 ps, and ``slp_job``
 routes without a DRC violation, meets setup and hold and is proved, where its
 layout on the RTL of 3840839 did not finish. The placement of the
 register-file macros and the cells around their pins decides whether the
-router closes, so the margin at those pins is small. The whole builds and the whole
-``slp_hevc_enc`` were not laid out again on this RTL.
+router closes, so the margin at those pins is small. The whole ``slp_hevc_enc`` was not laid
+out again on this RTL.
+
+The whole decoder was laid out again on the RTL of aa90e42 (``make
+pnr-build-dec``). It routed every signal net with no violation in the
+router's DRC report and met the clock at both corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``slp_cabac_dec``
+     - Target
+   * - cells without fill, decap and tap cells
+     - 212,051
+     -
+   * - setup slack WC, worst and total
+     - +306.3 ps, 0 ps
+     - 0 ps or more
+   * - setup slack BC
+     - +791.4 ps
+     - 0 ps or more
+   * - hold slack WC
+     - +46.2 ps
+     - 0 ps or more
+   * - hold slack BC, worst and total
+     - +9.9 ps, 0 ps
+     - 0 ps or more
+
+Its worst setup path at WC runs from the engine reset synchronizer
+(``u_core.u_eng_rst.sync_q[1]``) to ``u_hevc.u_res.q[225]``.
 
 Layout of the whole builds (``make pnr``, RTL of 3840839):
 
@@ -819,7 +849,7 @@ clean and met setup and hold at both corners. Its worst setup path at WC runs
 from the engine reset synchronizer (``u_core.u_eng_rst.sync_q[1]``) to
 ``u_core.u_err.elapsed_q[33]``.
 
-Gate-level simulation (``make gate-sim``, RTL of aa90e42) passed every run
+Gate-level simulation (``make gate-sim``, RTL of 90b1969) passed every run
 on the netlists of both builds, started from unknown register values. The
 ``control_outputs_known`` assertion held in every run. Its failure was
 checked once by hand on a copy of the decoder netlist of commit b849c44 in
@@ -861,12 +891,11 @@ value, and the run then failed on the first clock of the reset.
 Not run or not passed
 ---------------------
 
-* ``slp_job`` and the whole decoder do not finish their layouts on the RTL
-  of 3840839 (``make pnr``). The router leaves spacing faults and shorts at
-  the M4 pins of the ``fakeregfile`` macros, and the final extraction refuses
-  the layout. Neither is timed, and ``slp_job`` is not proved. On the RTL
-  of aa90e42 ``slp_job`` routes clean and passes.
-  The whole encoder routes clean and meets setup and hold at both corners.
+* ``slp_job`` and the whole decoder did not finish their layouts on the RTL
+  of 3840839 (``make pnr``). The router left spacing faults and shorts at
+  the M4 pins of the ``fakeregfile`` macros, and the final extraction refused
+  the layout. On the RTL of aa90e42 both route clean and meet the clock, and
+  ``slp_job`` is proved, so the margin of the router at those pins is small.
 * ``slp_hevc_dec`` missed setup at WC in its unit layout by 6.7 ps (total
   -26.9 ps) on the RTL of 3840839, from ``bin_res_i[18]`` to
   ``bin_req_o[84]``. On the RTL of aa90e42 it meets setup by 64.1 ps and is
@@ -874,9 +903,9 @@ Not run or not passed
 * The proof of the whole ``slp_hevc_enc`` ends without an answer, so
   ``make pnr`` fails on it. Both halves are proved, but the reader logic of
   ``slp_hevc_enc`` outside them is not.
-* The whole builds and the whole ``slp_hevc_enc`` were not laid out again on
-  the RTL of aa90e42, and the units that it left unchanged keep their figures
-  of 3840839.
+* The whole encoder and the whole ``slp_hevc_enc`` were not laid out again
+  on the RTL of aa90e42, and the units that it left unchanged keep their
+  figures of 3840839.
 * No proof covers the routed netlists of the whole builds, nor the glue of
   the top modules and ``slp_core``.
 * The ideal-clock slack of synthesis (``make synth``, RTL of a3ba4c0) is

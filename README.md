@@ -116,21 +116,17 @@ found by review, with its reason.
   the unmatched loop. The run was stopped after 16 minutes. No test kills
   M16, so it is counted as equivalent without a passing proof.
 - Layout: `make pnr` lays out and proves the builds unit by unit, and the
-  H.265 encoder walk `slp_hevc_enc` also in its two halves. It fails on two
-  points:
-  - `slp_job` and the whole decoder do not finish: the router leaves
-    spacing faults and shorts at the M4 pins of the register-file macros
-    of the bus buffers, and the final extraction refuses the layout.
-  - The proof of the whole `slp_hevc_enc` ends without an answer: its record
-    header check compares the number of set bits of a 64-bit map with a
-    field, and the equivalence check cannot decide such a count. Both halves
-    are proved, but the reader logic around them is not.
-
-  Every other unit routes clean, meets setup and hold at both corners and is
-  proved equal to its RTL, `slp_hevc_dec` since the restructured H.265
-  request walk (it missed setup by 6.7 ps before). The whole encoder routes
-  clean and meets timing. Neither routed whole build is proved equal to the
-  RTL. `doc/implementation.rst` lists every netlist and its answer.
+  H.265 encoder walk `slp_hevc_enc` also in its two halves. It fails because
+  the proof of the whole `slp_hevc_enc` ends without an answer: its record
+  header check compares the number of set bits of a 64-bit map with a field,
+  and the equivalence check cannot decide such a count. Both halves are
+  proved, but the reader logic around them is not. Every other unit routes
+  clean, meets setup and hold at both corners and is proved equal to its
+  RTL, and both whole builds route clean and meet timing. `slp_job` and the
+  whole decoder routed with faults at the register-file macro pins on an
+  earlier commit, so the router's margin there is small. Neither routed
+  whole build is proved equal to the RTL. `doc/implementation.rst` lists
+  every netlist, its commit and its answer.
 - `make gate-sim` runs the smoke test and 30 random jobs of each standard on
   both synthesized netlists from unknown register values. With `SLP_GATES`
   the testbench leaves out its probes into the RTL hierarchy, so the context

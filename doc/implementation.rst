@@ -274,12 +274,12 @@ the two top levels were folded into one core (``slp_core``). The RTL of commit
 every unit and build. The RTL of commit aa90e42 adds the restructured H.265
 walks and watchdog, and gave a second layout of the units that it changed and
 of the whole decoder. The gate-level simulation ran on the RTL of commit
-c5246de. The synthesis of the builds and the named paths
-were measured on the RTL of commit a3ba4c0, and the two tables after the
-named paths give the setup figures of commits 1ce3d14, efc2524, aa90e42 and
-a3ba4c0.
+c5246de. The encoder's synthesis figures were measured on the RTL of commit
+a3ba4c0, and the decoder's with its named paths on commit ed1adc6 (``make
+synth-dec``). The tables after the named paths give the setup figures of
+commits 1ce3d14, efc2524, aa90e42 and a3ba4c0.
 
-Synthesis of the builds (``make synth``, RTL of a3ba4c0):
+Synthesis of the builds (``make synth``, RTL of ed1adc6 for the decoder and a3ba4c0 for the encoder):
 
 .. list-table::
    :header-rows: 1
@@ -289,27 +289,27 @@ Synthesis of the builds (``make synth``, RTL of a3ba4c0):
      - ``slp_cabac_enc``
      - Target
    * - cells
-     - 188,661
+     - 188,484
      - 142,300
      -
    * - registers
-     - 39,632
+     - 39,714
      - 32,601
      -
    * - cell area
-     - 28,793.0 um2
+     - 28,879.4 um2
      - 22,668.8 um2
      -
    * - slack by the layout estimate
-     - +17 ps
+     - +23 ps
      - +43 ps
      - 0 ps or more at 3,000 ps
    * - worst slack, ideal clocks (``wns.rpt``)
-     - -35.9 ps
+     - -68.2 ps
      - +63.3 ps
      - 0 ps or more
    * - total negative slack, ideal clocks (``tns.rpt``)
-     - -230.1 ps
+     - -1,361.7 ps
      - 0 ps
      - 0 ps
    * - macros
@@ -414,7 +414,7 @@ the macros.
      - 181,781 cells, 38,448 registers, 27,730.0 um2
      - 143,084 cells, 32,186 registers, 22,619.1 um2
 
-Named paths of the decoder (``make synth``, RTL of a3ba4c0), by ideal clocks:
+Named paths of the decoder (``make synth-dec``, RTL of ed1adc6), by ideal clocks:
 
 .. list-table::
    :header-rows: 1
@@ -423,24 +423,31 @@ Named paths of the decoder (``make synth``, RTL of a3ba4c0), by ideal clocks:
      - Worst path
      - Slack
    * - ``decision_loop``, ``two_bin_decision``
-     - ``u_arith.range_q[7]`` to ``u_arith.offset_q[3]``
-     - +258.4 ps
+     - ``u_arith.range_q[6]`` to ``u_arith.offset_q[5]``
+     - +286.5 ps
    * - ``context_read``
-     - ``u_ctx.u_active.states_q[847]`` to ``u_arith.u_ctx/a_row_q[49]``
-     - +1,538.9 ps
+     - ``u_ctx.u_active.states_q[1554]`` to ``u_arith.u_ctx/a_row_q[40]``
+     - +1,524.9 ps
    * - ``context_stage``
-     - ``u_avc.u_desc.rd_ptr_q[1]`` to ``u_arith.u_ctx/a_row_q[45]``
-     - -35.9 ps
+     - ``u_hevc.u_req.desc_q[290]`` to ``u_arith.u_ctx/a_row_q[40]``
+     - -68.2 ps
    * - ``bypass_commit``
-     - ``u_arith.used_q[3]`` to ``u_arith.u_ctx/a_row_q[45]``
-     - +100.6 ps
+     - ``u_arith.used_q[4]`` to ``u_arith.u_ctx/a_row_q[40]``
+     - +46.4 ps
 
-The two-bin decision loop meets the clock. The 11 failing endpoints are bits
+The two-bin decision loop meets the clock. The 54 failing endpoints are bits
 of the context stage's row register ``a_row_q``, and every one has its worst
-path from the H.264 walk's descriptor read pointer, through that walk's
-request, the port, the bank read and the row lookup. Of the endpoints whose
-worst path starts in the H.265 request walk, the worst has +79.9 ps. The bank
-read alone leaves 1.5 ns.
+path from the H.265 request walk's descriptor register ``u_hevc.u_req.desc_q``,
+through the port, the bank read and the row lookup. The H.264 walk holds its
+head descriptor and its queue occupancy flags in registers, and none of the
+200 worst endpoints has its worst path from that walk. The bank read alone
+leaves 1.5 ns.
+
+The worst slack with ideal clocks moves by tens of picoseconds with changes
+elsewhere in the design. Commit 7e85e27, with the same H.264 walk on the
+earlier job unit, met the clock with +20.7 ps. Commit c5246de, with the
+current job unit and the earlier walk, left -166.2 ps, with its worst paths
+from the bypass bin count ``u_arith.used_q``.
 
 Setup paths of the H.265 walks and the watchdog (``make synth``), worst slack
 with ideal clocks, before (commit 1ce3d14) and after (commit efc2524):
@@ -908,10 +915,10 @@ Not run or not passed
   figures of 3840839.
 * No proof covers the routed netlists of the whole builds, nor the glue of
   the top modules and ``slp_core``.
-* The ideal-clock slack of synthesis (``make synth``, RTL of a3ba4c0) is
-  negative in the decoder: -35.9 ps (total -230.1 ps) from the H.264 walk's
-  descriptor read pointer (``u_avc.u_desc.rd_ptr_q[1]``) into the context
-  stage (``u_arith.u_ctx/a_row_q[45]``). The encoder meets the clock
+* The ideal-clock slack of synthesis is negative in the decoder: -68.2 ps
+  (total -1,361.7 ps, ``make synth-dec``, RTL of ed1adc6) from the H.265
+  request walk's descriptor register (``u_hevc.u_req.desc_q[290]``) into the
+  context stage (``u_arith.u_ctx/a_row_q[40]``). The encoder meets the clock
   (+63.3 ps), and the layout estimate meets it in both builds.
 * With a hold uncertainty of 60 ps, hold repair reached its buffer limit in
   ``slp_ctx``, ``slp_arith_dec``, ``slp_avc_dec`` and ``slp_port_dec`` and hold

@@ -274,7 +274,7 @@ the two top levels were folded into one core (``slp_core``). The RTL of commit
 every unit and build. The RTL of commit aa90e42 adds the restructured H.265
 walks and watchdog, and gave a second layout of the units that it changed and
 of the whole decoder. The gate-level simulation ran on the RTL of commit
-c5246de. The encoder's synthesis figures were measured on the RTL of commit
+de76d91. The encoder's synthesis figures were measured on the RTL of commit
 a3ba4c0, and the decoder's with its named paths on commit ed1adc6 (``make
 synth-dec``). The tables after the named paths give the setup figures of
 commits 1ce3d14, efc2524, aa90e42 and a3ba4c0.
@@ -856,7 +856,7 @@ clean and met setup and hold at both corners. Its worst setup path at WC runs
 from the engine reset synchronizer (``u_core.u_eng_rst.sync_q[1]``) to
 ``u_core.u_err.elapsed_q[33]``.
 
-Gate-level simulation (``make gate-sim``, RTL of c5246de) passed every run
+Gate-level simulation (``make gate-sim``, RTL of de76d91) passed every run
 on the netlists of both builds, started from unknown register values. The
 ``control_outputs_known`` assertion held in every run. Its failure was
 checked once by hand on a copy of the decoder netlist of commit b849c44 in

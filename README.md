@@ -125,16 +125,22 @@ found by review, with its reason.
   bits of `u_req.desc_q` not equivalent, because those cut points depend on
   the unmatched loop. The run was stopped after 16 minutes. No test kills
   M16, so it is counted as equivalent without a passing proof.
-- Layout: `make pnr` takes the builds (over 200,000 cells each) unit by
-  unit. Every unit routes without router DRC violations, but `slp_hevc_dec`
-  misses setup at the slow corner by 10.9 ps (bin result to next bin
-  request), so `make pnr` fails. Both whole builds route and meet setup and
-  hold at both corners. The encoder H.265 walk's equivalence proof ends
-  undecided, and the routed whole builds are not proved equal to the RTL
-  (`doc/implementation.rst`).
-- `make gate-sim` passes the smoke test on both netlists, but the
-  testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
-  they stay bound to signals that a netlist lacks.
+- Layout: `make pnr` lays out and proves the builds unit by unit, and the
+  H.265 encoder walk `slp_hevc_enc` also in its two halves. It fails because
+  the proof of the whole `slp_hevc_enc` ends without an answer: its record
+  header check compares the number of set bits of a 64-bit map with a field,
+  and the equivalence check cannot decide such a count. Both halves are
+  proved, but the reader logic around them is not. Every other unit routes
+  clean, meets setup and hold at both corners and is proved equal to its
+  RTL, and both whole builds route clean and meet timing. `slp_job` and the
+  whole decoder routed with faults at the register-file macro pins on an
+  earlier commit, so the router's margin there is small. Neither routed
+  whole build is proved equal to the RTL. `doc/implementation.rst` lists
+  every netlist, its commit and its answer.
+- `make gate-sim` runs the smoke test and 30 random jobs of each standard on
+  both synthesized netlists from unknown register values. With `SLP_GATES`
+  the testbench leaves out its probes into the RTL hierarchy, so the context
+  bank checks and stall counts of the RTL runs are not made on a netlist.
 - The encoder's snapshot waits for the engine to code every earlier bin,
   although only their context writes matter, so it is answered up to 39
   cycles after the previous response where the decoder takes 36

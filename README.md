@@ -86,16 +86,20 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 
 | Figure | Target | Measured | Target name |
 | --- | --- | --- | --- |
-| decoder throughput, H.265 16x16 and 32x32 jobs, QP 22, 100-cycle memory latency | 1.4 bins per cycle | 1.62 | `make top` (test `perf_dec`) |
-| encoder throughput, same workload | 1.8 bins per cycle | 2.30 | `make top` (test `perf_enc`) |
+| decoder throughput, H.265 16x16 and 32x32 jobs, QP 22, 100-cycle memory latency | 1.4 bins per cycle | 1.617 | `make top` (test `perf_dec`) |
+| encoder throughput, same workload | 1.8 bins per cycle | 2.301 | `make top` (test `perf_enc`) |
 | decoder throughput, H.264 4:2:0 macroblocks with dense coefficients, 100-cycle memory latency | none set | 1.33 (1.09 with the earlier walk) | `make build/tb/sim-dec/perf_avc_dec.res` |
 | encoder throughput, same H.264 workload | none set | 1.57 (1.15 with the earlier walk) | `make build/tb/sim-enc/perf_avc_enc.res` |
 | corrupted slices flagged, one random byte each | 95 % of 1,000 | 99.2 % (992) | `make corrupt` |
-| worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.284 | `make corrupt` |
+| worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.285 | `make corrupt` |
 | job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
 | RTL lines and branches covered | 90 % | 99.3 % and 98.3 % | `make coverage` |
 | cover properties of the RTL and covergroup bins reached | every one, or listed with its reason | 10 of 10 properties, 785 of 789 bins (4 listed) | `make coverage` |
 | read and write bursts in flight at most | exactly 8 | 8 and 8 in both builds | `make top` (tests `bursts_rd`, `bursts_wr`) |
+| stall causes and issue cycles against the measured job cycles | equal | equal in `perf_dec` (116,126 cycles) and `perf_enc` (81,642) | `make top` (tests `perf_dec`, `perf_enc`) |
+| syntax port hold of one snapshot, buffer free | none set | 36 (decoder), 39 (encoder) | `make top` (test `saved_wpp_dep`) |
+| worst setup slack at the slow corner, ideal clocks, decoder and encoder | 0 ps or more | -68.2 ps and +63.3 ps | `make synth` |
+| worst setup slack by the layout estimate, decoder and encoder | 0 ps or more | +23 ps and +43 ps | `make synth` |
 | mutants killed or proved equivalent | 30, at most 2 waived | 28 killed, 1 proved, 0 waived (M15's line is gone) | `make mutants` |
 
 In the campaign the unflagged slices wrote only in-range coefficients, and

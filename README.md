@@ -139,8 +139,11 @@ found by review, with its reason.
   RTL, and both whole builds route clean and meet timing. `slp_job` and the
   whole decoder routed with faults at the register-file macro pins on an
   earlier commit, so the router's margin there is small. Neither routed
-  whole build is proved equal to the RTL. `doc/implementation.rst` lists
-  every netlist, its commit and its answer.
+  whole build is proved equal to the RTL. The layouts ran on the RTL of
+  commits 3840839 and aa90e42. The last timing changes of the H.265 and
+  H.264 request walks and the encoder's run counter came later and have not
+  been laid out or proved. `doc/implementation.rst` lists every netlist, its
+  commit and its answer.
 - `make gate-sim` runs the smoke test and 30 random jobs of each standard on
   both synthesized netlists from unknown register values. With `SLP_GATES`
   the testbench leaves out its probes into the RTL hierarchy, so the context
@@ -170,5 +173,10 @@ found by review, with its reason.
   only after the block before it has been coded.
 - After a bus time-out the lost transaction may still arrive later; the host
   must pin-reset the engine and the interconnect before trusting later jobs.
+  A late B response of a saved-set write can then also set or clear the
+  saved-set flags of a later job's completion record.
+- The two top levels share their pin list and their connections to the
+  core, the syntax port and the engine through include files in
+  `rtl/include`, which a reader has to open next to the top file.
 - 16-bit terminate and block counts of the completion record saturate on
   very large H.264 slices.

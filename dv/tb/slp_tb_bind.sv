@@ -2,6 +2,8 @@
 
 module slp_tb_bind;
 
+  // probes reach into the RTL hierarchy, which a netlist does not have
+`ifndef SLP_GATES
   bind `SLP_TB_DUT slp_tb_ctx_probe u_ctx_probe (
       .clk_i       (clk_i),
       .rst_ni      (eng_rst_n),
@@ -14,5 +16,7 @@ module slp_tb_bind;
       .avc_done_i  (avc_done_valid),
       .hevc_done_i (hevc_done_valid)
   );
+
+`endif
 
 endmodule

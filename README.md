@@ -86,16 +86,20 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 
 | Figure | Target | Measured | Target name |
 | --- | --- | --- | --- |
-| decoder throughput, H.265 16x16 and 32x32 jobs, QP 22, 100-cycle memory latency | 1.4 bins per cycle | 1.62 | `make top` (test `perf_dec`) |
-| encoder throughput, same workload | 1.8 bins per cycle | 2.30 | `make top` (test `perf_enc`) |
+| decoder throughput, H.265 16x16 and 32x32 jobs, QP 22, 100-cycle memory latency | 1.4 bins per cycle | 1.617 | `make top` (test `perf_dec`) |
+| encoder throughput, same workload | 1.8 bins per cycle | 2.301 | `make top` (test `perf_enc`) |
 | decoder throughput, H.264 4:2:0 macroblocks with dense coefficients, 100-cycle memory latency | none set | 1.33 (1.09 with the earlier walk) | `make build/tb/sim-dec/perf_avc_dec.res` |
 | encoder throughput, same H.264 workload | none set | 1.57 (1.15 with the earlier walk) | `make build/tb/sim-enc/perf_avc_enc.res` |
 | corrupted slices flagged, one random byte each | 95 % of 1,000 | 99.2 % (992) | `make corrupt` |
-| worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.284 | `make corrupt` |
+| worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.285 | `make corrupt` |
 | job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
 | RTL lines and branches covered | 90 % | 99.3 % and 98.3 % | `make coverage` |
 | cover properties of the RTL and covergroup bins reached | every one, or listed with its reason | 10 of 10 properties, 785 of 789 bins (4 listed) | `make coverage` |
 | read and write bursts in flight at most | exactly 8 | 8 and 8 in both builds | `make top` (tests `bursts_rd`, `bursts_wr`) |
+| stall causes and issue cycles against the measured job cycles | equal | equal in `perf_dec` (116,126 cycles) and `perf_enc` (81,642) | `make top` (tests `perf_dec`, `perf_enc`) |
+| syntax port hold of one snapshot, buffer free | none set | 36 (decoder), 39 (encoder) | `make top` (test `saved_wpp_dep`) |
+| worst setup slack at the slow corner, ideal clocks, decoder and encoder | 0 ps or more | -68.2 ps and +63.3 ps | `make synth` |
+| worst setup slack by the layout estimate, decoder and encoder | 0 ps or more | +23 ps and +43 ps | `make synth` |
 | mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 0 proved, 1 waived (M16) | `make mutants` |
 
 In the campaign the unflagged slices wrote only in-range coefficients, and
@@ -121,16 +125,25 @@ found by review, with its reason.
 - `make mutants-equiv`: the reworked proof that mutant M16 leaves
   `slp_hevc_dec_req` unchanged at its ports has not yet run to its end on
   the current H.265 request walk, so M16 is waived (`doc/mutants.rst`).
-- Layout: `make pnr` takes the builds (over 200,000 cells each) unit by
-  unit. Every unit routes without router DRC violations, but `slp_hevc_dec`
-  misses setup at the slow corner by 10.9 ps (bin result to next bin
-  request), so `make pnr` fails. Both whole builds route and meet setup and
-  hold at both corners. The encoder H.265 walk's equivalence proof ends
-  undecided, and the routed whole builds are not proved equal to the RTL
-  (`doc/implementation.rst`).
-- `make gate-sim` passes the smoke test on both netlists, but the
-  testbench's probe binds are not yet guarded for netlists (`SLP_GATES`), so
-  they stay bound to signals that a netlist lacks.
+- Layout: `make pnr` lays out and proves the builds unit by unit, and the
+  H.265 encoder walk `slp_hevc_enc` also in its two halves. It fails because
+  the proof of the whole `slp_hevc_enc` ends without an answer: its record
+  header check compares the number of set bits of a 64-bit map with a field,
+  and the equivalence check cannot decide such a count. Both halves are
+  proved, but the reader logic around them is not. Every other unit routes
+  clean, meets setup and hold at both corners and is proved equal to its
+  RTL, and both whole builds route clean and meet timing. `slp_job` and the
+  whole decoder routed with faults at the register-file macro pins on an
+  earlier commit, so the router's margin there is small. Neither routed
+  whole build is proved equal to the RTL. The layouts ran on the RTL of
+  commits 3840839 and aa90e42. The last timing changes of the H.265 and
+  H.264 request walks and the encoder's run counter came later and have not
+  been laid out or proved. `doc/implementation.rst` lists every netlist, its
+  commit and its answer.
+- `make gate-sim` runs the smoke test and 30 random jobs of each standard on
+  both synthesized netlists from unknown register values. With `SLP_GATES`
+  the testbench leaves out its probes into the RTL hierarchy, so the context
+  bank checks and stall counts of the RTL runs are not made on a netlist.
 - The encoder's snapshot waits for the engine to code every earlier bin,
   although only their context writes matter, so it is answered up to 39
   cycles after the previous response where the decoder takes 36
@@ -156,5 +169,10 @@ found by review, with its reason.
   only after the block before it has been coded.
 - After a bus time-out the lost transaction may still arrive later; the host
   must pin-reset the engine and the interconnect before trusting later jobs.
+  A late B response of a saved-set write can then also set or clear the
+  saved-set flags of a later job's completion record.
+- The two top levels share their pin list and their connections to the
+  core, the syntax port and the engine through include files in
+  `rtl/include`, which a reader has to open next to the top file.
 - 16-bit terminate and block counts of the completion record saturate on
   very large H.264 slices.

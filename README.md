@@ -100,7 +100,7 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 | syntax port hold of one snapshot, buffer free | none set | 36 (decoder), 39 (encoder) | `make top` (test `saved_wpp_dep`) |
 | worst setup slack at the slow corner, ideal clocks, decoder and encoder | 0 ps or more | -68.2 ps and +63.3 ps | `make synth` |
 | worst setup slack by the layout estimate, decoder and encoder | 0 ps or more | +23 ps and +43 ps | `make synth` |
-| mutants killed or proved equivalent | 30, at most 2 waived | 28 killed, 1 proved, 0 waived (M15's line is gone) | `make mutants` |
+| mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 0 proved, 1 waived (M16) | `make mutants` |
 
 In the campaign the unflagged slices wrote only in-range coefficients, and
 the error codes equal the reference model's for every slice. The flagged
@@ -122,13 +122,9 @@ found by review, with its reason.
   decoder paths start at the H.265 request walk's descriptor register and
   end in the context stage's row register, through the port, the bank read
   and the row lookup (`doc/implementation.rst`).
-- `make mutants-equiv`: the proof that mutant M16 leaves `slp_hevc_dec_req`
-  unchanged at its ports does not pass on the restructured H.265 request
-  walk. With the candidate states, the pick and the request formed from it
-  left unmatched, eqy finds the partitions of `bin_req_valid_o` and of 48
-  bits of `u_req.desc_q` not equivalent, because those cut points depend on
-  the unmatched loop. The run was stopped after 16 minutes. No test kills
-  M16, so it is counted as equivalent without a passing proof.
+- `make mutants-equiv`: the reworked proof that mutant M16 leaves
+  `slp_hevc_dec_req` unchanged at its ports has not yet run to its end on
+  the current H.265 request walk, so M16 is waived (`doc/mutants.rst`).
 - Layout: `make pnr` lays out and proves the builds unit by unit, and the
   H.265 encoder walk `slp_hevc_enc` also in its two halves. It fails because
   the proof of the whole `slp_hevc_enc` ends without an answer: its record

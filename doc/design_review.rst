@@ -355,7 +355,7 @@ tests on both variants.
      - low
      - The bus timeout charges ``ErrBusTimeout`` to the writer and retires
        the burst.
-     - ``err_bus_timeout`` rule, ``unit-axi``
+     - ``unit-axi`` (a set whose B response never comes)
    * - V8
      - Two snapshots at one point cost more than twice one.
      - low

@@ -171,14 +171,12 @@ the line. ``region`` excludes every point from the line to the next
 Measured results
 ----------------
 
-``make coverage`` was run on commit 064d113 with ``TB_SEED=1``, three
-parallel make jobs and two compile jobs per build. Of its 124 runs (59
-top-level tests of the decoder, 56 of the encoder and nine unit testbenches)
-two failed, ``bursts_wr`` of the decoder and ``enc_record_errors`` of the
-encoder, both listed known failures. The target also failed on an exclusion
-of ``dv/coverage/job.excl`` whose source line now occurs twice. The line and
-branch figures meet the target, every cover property of the RTL is reached,
-and every covergroup bin is reached apart from the listed misses.
+``make coverage`` was run within ``make ci`` on commit 373036c with
+``TB_SEED=1``. All of its 124 runs passed (59 top-level tests of the
+decoder, 56 of the encoder and nine unit testbenches). The line and branch
+figures meet the target, every cover property of the RTL and every
+covergroup bin is reached, and the one test-plan point that is not reached
+is listed with the proof that it cannot be.
 
 .. list-table:: Line and branch coverage of the RTL, after exclusions
    :header-rows: 1
@@ -190,15 +188,15 @@ and every covergroup bin is reached apart from the listed misses.
      - Branch points
      - Branches
    * - arith
-     - 192/193
-     - 99.5 %
-     - 386/390
-     - 99.0 %
+     - 193/193
+     - 100.0 %
+     - 387/392
+     - 98.7 %
    * - avc
-     - 128/129
+     - 132/133
      - 99.2 %
-     - 251/260
-     - 96.5 %
+     - 255/264
+     - 96.6 %
    * - bits
      - 55/55
      - 100.0 %
@@ -215,20 +213,20 @@ and every covergroup bin is reached apart from the listed misses.
      - 20/20
      - 100.0 %
    * - err
-     - 13/13
+     - 17/17
      - 100.0 %
-     - 18/18
+     - 14/14
      - 100.0 %
    * - hevc
-     - 290/292
-     - 99.3 %
-     - 449/451
-     - 99.6 %
-   * - job
-     - 223/226
+     - 375/380
      - 98.7 %
-     - 391/399
-     - 98.0 %
+     - 499/503
+     - 99.2 %
+   * - job
+     - 226/229
+     - 98.7 %
+     - 393/400
+     - 98.2 %
    * - nbr
      - 10/10
      - 100.0 %
@@ -240,9 +238,9 @@ and every covergroup bin is reached apart from the listed misses.
      - 4/4
      - 100.0 %
    * - total
-     - 944/951
-     - 99.3 %
-     - 1643/1671
+     - 1041/1050
+     - 99.1 %
+     - 1696/1726
      - 98.3 %
 
 .. list-table:: Cover properties of the RTL
@@ -252,32 +250,28 @@ and every covergroup bin is reached apart from the listed misses.
    * - Property
      - Count
    * - ``slp_arith_ctx_dec.cover_forward_one_ctx``
-     - 270,441
+     - 284,081
    * - ``slp_arith_ctx_dec.cover_next_same``
-     - 300,854
+     - 314,787
    * - ``slp_arith_dec.cover_window_empty_wait``
      - 12
    * - ``slp_arith_enc.cover_forward_one_ctx``
-     - 217,036
+     - 222,458
    * - ``slp_arith_enc.cover_same_pair``
-     - 249,980
+     - 257,773
    * - ``slp_arith_out_enc.cover_carry_long_run``
      - 60
    * - ``slp_arith_out_enc.cover_run_past_word``
      - 1,322
    * - ``slp_core.init_beat_during_job``
-     - 29,818
+     - 31,001
    * - ``slp_core.init_during_job``
-     - 962
+     - 1,002
    * - ``slp_job_seq.cmpl_ring_full_waiting``
-     - 3
+     - 10
 
-The covergroups hold 789 bins over both variants, and 785 are reached. The
-four others are the encoder's record error codes in ``cg_completion``
-(``ErrRecordField``, ``ErrRecordEmpty``, ``ErrSignParity`` and
-``ErrRecordUnderrun``), listed as known misses because ``enc_record_errors``
-fails in its construction on seed 1. ``report.txt`` gives the count of every
-bin.
+The covergroups hold 789 bins over both variants, and every one is reached.
+``report.txt`` gives the count of every bin.
 
 .. list-table:: Cover points of the test plan
    :header-rows: 1
@@ -290,17 +284,17 @@ bin.
      - 8 reads and 8 writes in each variant
      - hit
    * - R beats of different IDs interleaved
-     - 7,428 beats
+     - 7,220 beats
      - hit
    * - read and write error responses
-     - 48 read, 26 write
+     - 41 read, 26 write
      - hit
    * - responses ``RspOk``, ``RspAborted``, ``RspEnded``
-     - 62,414, 3,380 and 1,154
+     - 65,879, 3,530 and 1,154
      - hit
    * - two context writes in a cycle, and two on one context
-     - 394,434 cycles with two writes, none on one context
-     - missed, listed
+     - 422,576 cycles with two writes, none on one context
+     - unreachable, proved by ``arith_wr`` (``make formal``), listed
    * - every completion code except ``ErrLastPos``
      - all
      - hit

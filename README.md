@@ -93,8 +93,8 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 | corrupted slices flagged, one random byte each | 95 % of 1,000 | 99.2 % (992) | `make corrupt` |
 | worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.285 | `make corrupt` |
 | job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
-| RTL lines and branches covered | 90 % | 99.3 % and 98.3 % | `make coverage` |
-| cover properties of the RTL and covergroup bins reached | every one, or listed with its reason | 10 of 10 properties, 785 of 789 bins (4 listed) | `make coverage` |
+| RTL lines and branches covered | 90 % | 99.1 % and 98.3 % | `make coverage` |
+| cover properties of the RTL and covergroup bins reached | every one, or listed with its reason | 10 of 10 properties, 789 of 789 bins | `make coverage` |
 | read and write bursts in flight at most | exactly 8 | 8 and 8 in both builds | `make top` (tests `bursts_rd`, `bursts_wr`) |
 | stall causes and issue cycles against the measured job cycles | equal | equal in `perf_dec` (116,126 cycles) and `perf_enc` (81,642) | `make top` (tests `perf_dec`, `perf_enc`) |
 | syntax port hold of one snapshot, buffer free | none set | 36 (decoder), 39 (encoder) | `make top` (test `saved_wpp_dep`) |
@@ -149,15 +149,11 @@ found by review, with its reason.
   cycles after the previous response where the decoder takes 36
   (`make build/tb/sim-enc/saved_wpp_dep.res`). The interface specification
   first stated 36 for both and now gives the encoder's figure.
-- Coverage: `make coverage` measures 99.3 % of lines and 98.3 % of branches
-  after the listed exclusions (target 90 %), and reaches all 10 cover
-  properties of the RTL and 785 of the 789 covergroup bins. The misses are
-  listed in `dv/coverage/known_misses.txt`: two context writes on one context
-  in a cycle, and the encoder's record error codes, because
-  `enc_record_errors` fails in its construction. The target still fails on
-  that run. These figures predate the fixes to the decoder's record byte
-  count (`bursts_wr`) and to an exclusion whose source line occurred twice,
-  and the full target has not been run since.
+- Coverage: one cover point of the test plan, two context writes naming one
+  context in a cycle, is never reached, because the engine merges such a
+  pair into one write. The `arith_wr` proof of `make formal` shows this for
+  both engines, and `dv/coverage/known_misses.txt` lists the point with that
+  reason.
 - `ErrLastPos` cannot be reached from a bitstream, because the last-position
   binarization bounds the position; the check stays as a guard and has no
   test.

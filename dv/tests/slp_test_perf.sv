@@ -24,12 +24,6 @@ module slp_test_perf;
   task automatic perf(string name);
     slp_tb_job jobs[$];
     slp_job script;
-    longint unsigned bin_total;
-    longint unsigned blocks;
-    longint unsigned bytes;
-    longint unsigned first;
-    longint unsigned last;
-    longint unsigned span;
     int unsigned count;
     real rate;
 
@@ -51,6 +45,22 @@ module slp_test_perf;
     foreach (jobs[i]) tb_top.u_env.submit(jobs[i]);
     tb_top.u_env.finish_all(20_000_000);
 
+    rate = measure(jobs);
+    note($sformatf("throughput: %0.3f bins per cycle, target %0.1f", rate, Target));
+    check(rate >= Target, $sformatf("%0.3f bins per cycle, below the target %0.1f", rate, Target));
+    stall_breakdown(jobs);
+  endtask
+
+  // bins per cycle from the first begin to the last end, with the totals noted
+  function automatic real measure(slp_tb_job jobs[$]);
+    longint unsigned bin_total;
+    longint unsigned blocks;
+    longint unsigned bytes;
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned span;
+    real rate;
+
     bin_total = 0;
     blocks = 0;
     bytes = 0;
@@ -67,16 +77,14 @@ module slp_test_perf;
     rate = real'(bin_total) / real'(span);
     note($sformatf(
          "throughput: %0d jobs, %0d blocks, %0d slice bytes, %0d bins in %0d cycles",
-         count,
+         jobs.size(),
          blocks,
          bytes,
          bin_total,
          span
          ));
-    note($sformatf("throughput: %0.3f bins per cycle, target %0.1f", rate, Target));
-    check(rate >= Target, $sformatf("%0.3f bins per cycle, below the target %0.1f", rate, Target));
-    stall_breakdown(jobs);
-  endtask
+    return rate;
+  endfunction
 
   // Each running cycle has exactly one cause, so the causes must add up to the cycles
   // that the completion records report for the jobs.

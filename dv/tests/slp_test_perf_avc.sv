@@ -84,12 +84,6 @@ module slp_test_perf_avc;
   task automatic perf(string name);
     slp_tb_job jobs[$];
     slp_job script;
-    longint unsigned bin_total;
-    longint unsigned blocks;
-    longint unsigned bytes;
-    longint unsigned first;
-    longint unsigned last;
-    longint unsigned span;
     int unsigned count;
     real rate;
 
@@ -110,33 +104,12 @@ module slp_test_perf_avc;
     foreach (jobs[i]) tb_top.u_env.submit(jobs[i]);
     tb_top.u_env.finish_all(20_000_000);
 
-    bin_total = 0;
-    blocks = 0;
-    bytes = 0;
-    foreach (jobs[i]) begin
+    foreach (jobs[i])
       check(jobs[i].got.code == ErrNone, $sformatf(
             "job %0d ended with %s", jobs[i].tag(), err_name(jobs[i].got.code)));
-      bin_total += jobs[i].got.regular_bins + jobs[i].got.bypass_bins + jobs[i].got.term_bins;
-      blocks += jobs[i].got.blocks;
-      bytes += jobs[i].got.stream_bytes;
-    end
-    first = tb_top.u_syn.begin_cycle.exists(jobs[0].tag()) ?
-        tb_top.u_syn.begin_cycle[jobs[0].tag()] : 0;
-    last = tb_top.u_syn.end_cycle.exists(jobs[$].tag()) ? tb_top.u_syn.end_cycle[jobs[$].tag()] :
-        cycle;
-    span = (last > first) ? last - first : 1;
-    rate = real'(bin_total) / real'(span);
-    note($sformatf(
-         "throughput: %0d jobs, %0d blocks, %0d slice bytes, %0d bins in %0d cycles",
-         count,
-         blocks,
-         bytes,
-         bin_total,
-         span
-         ));
+    rate = tb_top.u_test_perf.measure(jobs);
     note($sformatf("throughput: %0.3f bins per cycle, no target is set for H.264", rate));
-    foreach (stall_cycles[cause])
-      note($sformatf("throughput: %s %0d cycles", cause, stall_cycles[cause]));
+    tb_top.u_test_perf.stall_breakdown(jobs);
   endtask
 
 endmodule

@@ -96,7 +96,7 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 | RTL lines and branches covered | 90 % | 99.1 % and 98.3 % | `make coverage` |
 | cover properties of the RTL and covergroup bins reached | every one, or listed with its reason | 10 of 10 properties, 789 of 789 bins | `make coverage` |
 | read and write bursts in flight at most | exactly 8 | 8 and 8 in both builds | `make top` (tests `bursts_rd`, `bursts_wr`) |
-| stall causes and issue cycles against the measured job cycles | equal | equal in `perf_dec` (116,126 cycles) and `perf_enc` (81,642) | `make top` (tests `perf_dec`, `perf_enc`) |
+| stall causes and issue cycles against the measured job cycles | equal | equal in `perf_dec` (116,298 cycles) and `perf_enc` (81,642) | `make top` (tests `perf_dec`, `perf_enc`) |
 | syntax port hold of one snapshot, buffer free | none set | 36 (decoder), 39 (encoder) | `make top` (test `saved_wpp_dep`) |
 | worst setup slack at the slow corner, ideal clocks, decoder and encoder | 0 ps or more | -68.2 ps and +63.3 ps | `make synth` |
 | worst setup slack by the layout estimate, decoder and encoder | 0 ps or more | +23 ps and +43 ps | `make synth` |

@@ -1199,41 +1199,6 @@ module avc_enc_env (
     repeat ($urandom_range(1, 4)) @(posedge clk);
   endtask
 
-  // every list position as the last coefficient, with prefix lengths 1 to 14 and escapes;
-  // odd entries are negated, so the last one is -32768
-  function automatic slp_job level_script(bit field, int tag);
-    int levels[12] = '{1, 2, 3, 14, 15, 16, 17, 18, 29, 30, 31, 32768};
-    slp_job job;
-    slp_unit_t u;
-    slp_block blk;
-    job = new(StdAvc, 0, 30, tag);
-    job.field_pic = field;
-    u = '0;
-    u.intra = 1'b1;
-    u.intra16x16 = 1'b1;
-    u.cbp = 6'h2F;
-    job.add_unit(u);
-    for (int cat = 0; cat < 5; cat++) begin
-      for (int last = 0; last < avc_max_coeff(cat); last++) begin
-        foreach (levels[n]) begin
-          for (int second = 0; second < 2; second++) begin
-            if (second == 1 && last == 0) continue;
-            blk = slp_block::avc(
-                cat,
-                (cat == 1) ? last : (cat == 4) ? last % 4 : 0,
-                (cat >= 3) ? 1 + last % 2 : 0,
-                job.block_count()
-            );
-            blk.coef[avc_slot(cat, field, last)] = (n % 2 == 0) ? levels[n] : -levels[n];
-            if (second == 1) blk.coef[avc_slot(cat, field, 0)] = 15;
-            job.add_residual(blk);
-          end
-        end
-      end
-    end
-    return job;
-  endfunction
-
   // abort from outside the walk, as another unit's error raises it, on a request the
   // engine has not taken, or at the end when the job has no such cycle
   task automatic abort_job(slp_job job);
@@ -1283,8 +1248,8 @@ module avc_enc_env (
     rst_n <= 1'b1;
     @(posedge clk);
 
-    run_job(level_script(1'b0, 900), FaultNone);
-    run_job(level_script(1'b1, 901), FaultNone);
+    run_job(tb_avc.u_dec.level_script(1'b0, 900), FaultNone);
+    run_job(tb_avc.u_dec.level_script(1'b1, 901), FaultNone);
     for (int j = 0; j < RandomJobs; j++) begin
       fault_e fault;
       fault = (j % 5 == 4) ? fault_e'($urandom_range(1, 4)) : FaultNone;

@@ -11,7 +11,9 @@ TOP_enc := slp_cabac_enc
 
 UNIT_TESTS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
-.PHONY: all ci lint elab test unit top synth coverage formal mutants model pnr clean
+BUILD_TMP_FORMAT = $(BUILD)/format.sv
+
+.PHONY: all ci lint lint-format format elab test unit top synth coverage formal mutants model pnr clean
 
 all: lint elab test
 
@@ -23,8 +25,25 @@ ci:
 	$(MAKE) -j$(JOBS) coverage
 	$(MAKE) mutants
 
-# lint: Verilator -Wall and slang on each shipped build
-lint: $(addprefix lint-,$(VARIANTS))
+# lint: Verilator -Wall and slang on each shipped build, and the RTL's format
+lint: $(addprefix lint-,$(VARIANTS)) lint-format
+
+# every file under rtl/ must equal Verible's format with the settings in .verible-format
+FORMAT_CMD := verible-verilog-format
+RTL_SOURCES = $(shell find rtl -name '*.sv' -o -name '*.svh' | sort)
+
+lint-format:
+	@command -v $(FORMAT_CMD) >/dev/null || { echo "FAIL lint-format: $(FORMAT_CMD) not found"; exit 1; }
+	@mkdir -p $(BUILD); failed=0; for file in $(RTL_SOURCES); do \
+	  $(FORMAT_CMD) --flagfile=.verible-format $$file > $(BUILD_TMP_FORMAT) 2> $(BUILD_TMP_FORMAT).err \
+	    && test ! -s $(BUILD_TMP_FORMAT).err \
+	    || { echo "FAIL lint-format: $$file does not parse"; failed=1; continue; }; \
+	  cmp -s $(BUILD_TMP_FORMAT) $$file || { echo "FAIL lint-format: $$file differs from its format"; failed=1; }; \
+	done; rm -f $(BUILD_TMP_FORMAT) $(BUILD_TMP_FORMAT).err; test $$failed = 0
+	@echo "lint-format: $(words $(RTL_SOURCES)) files formatted"
+
+format:
+	@for file in $(RTL_SOURCES); do $(FORMAT_CMD) --flagfile=.verible-format --inplace $$file; done
 
 lint-%:
 	verilator --lint-only -Wall lint/waivers.vlt -f $(RTL_F_$*) -f rtl/sim_models.f --top-module $(TOP_$*)

@@ -1,7 +1,7 @@
 module slp_fifo #(
-    parameter int unsigned Width = 8,
-    parameter int unsigned Depth = 4,
-    localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
+    parameter  int unsigned Width  = 8,
+    parameter  int unsigned Depth  = 4,
+    localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input  logic              clk_i,
@@ -9,14 +9,14 @@ module slp_fifo #(
     input  logic              clear_i,
     input  logic              push_valid_i,
     output logic              push_ready_o,
-    input  logic [Width-1:0]  push_data_i,
+    input  logic [ Width-1:0] push_data_i,
     output logic              pop_valid_o,
     input  logic              pop_ready_i,
-    output logic [Width-1:0]  pop_data_o,
+    output logic [ Width-1:0] pop_data_o,
     output logic [CountW-1:0] count_o
 );
 
-`include "slp_assert.svh"
+  `include "slp_assert.svh"
 
   logic [Width-1:0] mem_q[Depth];
   logic [PtrW-1:0] wr_ptr_q;
@@ -43,11 +43,11 @@ module slp_fifo #(
     if (!rst_ni) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
-      count_q <= '0;
+      count_q  <= '0;
     end else if (clear_i) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
-      count_q <= '0;
+      count_q  <= '0;
     end else begin
       if (push) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);

@@ -1,6 +1,6 @@
 module slp_ram_1p #(
-    parameter int unsigned Width = 32,
-    parameter int unsigned Depth = 256,
+    parameter  int unsigned Width = 32,
+    parameter  int unsigned Depth = 256,
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
     input  logic             clk_i,

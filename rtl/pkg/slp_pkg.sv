@@ -150,7 +150,7 @@ package slp_pkg;
   localparam logic [31:0] BusTimeoutReset = 32'd65536;
 
   typedef enum logic [1:0] {
-    StdAvc = 2'd0,
+    StdAvc  = 2'd0,
     StdHevc = 2'd1
   } slp_std_e;
 
@@ -385,18 +385,18 @@ package slp_pkg;
   typedef enum logic [1:0] {
     SelNone = 2'd0,
     SelLast = 2'd1,
-    SelAny = 2'd2
+    SelAny  = 2'd2
   } slp_ctx_sel_e;
 
   typedef enum logic [1:0] {
-    NextNone = 2'd0,
+    NextNone  = 2'd0,
     NextIndex = 2'd1,
-    NextSame = 2'd2
+    NextSame  = 2'd2
   } slp_next_e;
 
   typedef enum logic {
     CondAlways = 1'b0,
-    CondOnes = 1'b1
+    CondOnes   = 1'b1
   } slp_cond_e;
 
   typedef struct packed {
@@ -461,7 +461,7 @@ package slp_pkg;
     logic issue;
   } slp_stall_t;
 
-    // error event from a unit
+  // error event from a unit
   typedef struct packed {
     logic valid;
     slp_err_e code;
@@ -572,7 +572,7 @@ package slp_pkg;
 
   typedef struct packed {
     logic [AddrW-1:0] addr;
-    logic [LenW-1:0] len;
+    logic [LenW-1:0]  len;
     logic [SlotW-1:0] slot;
   } slp_stream_cmd_t;
 

@@ -19,9 +19,12 @@ MACRO_CELLS = fakeram7_256x32 fakeregfile_32x46 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach cell,$(MACRO_CELLS),$(PLATFORM_DIR)/lef/$(cell).lef)
 export ADDITIONAL_LIBS = $(foreach cell,$(MACRO_CELLS),$(PLATFORM_DIR)/lib/NLDM/$(cell).lib)
 
-# The register files have every pin on M4 along one edge. With a 2 um halo the router left
-# spacing faults at those pins in one placement of slp_job, so the halo is 4 um.
+# The macros have every signal pin on M4 along one edge. Cells keep 4 um off that edge, and
+# a strip of 0.5 um along it is closed to M3, M5 and cells, so that the router leaves each pin
+# on its own M4 track (see macro_pins.tcl).
 export MACRO_PLACE_HALO = 4 4
+export MACRO_PIN_STRIP = 0.5
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_pins.tcl
 # the fakeram macros have no layout of their own
 export GDS_ALLOW_EMPTY = fake.*
 

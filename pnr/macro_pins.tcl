@@ -1,9 +1,9 @@
 # Every signal pin of the fake macros is a 24 nm M4 stub on one edge, three M4 tracks apart,
 # next to wide M4 power straps inside the macro. Where an M5 track crosses the pin column the
-# router drops a via onto the pin, and its M4 enclosure reaches the strap. Elsewhere it steps
+# router can drop a via onto the pin, and its M4 enclosure then reaches the strap. Or it steps
 # down to M3 right at the edge, where the vias of neighboring pins collide. A strip along the
-# pin edge is therefore closed to M3 and M5 and to cells, so that each pin leaves on its own
-# M4 track and changes layer only past the strip.
+# pin edge is therefore closed to M3, M5 and cells, so that each pin leaves on its own M4
+# track and changes layer only past the strip.
 set block [ord::get_db_block]
 set tech [ord::get_db_tech]
 set depth [ord::microns_to_dbu $::env(MACRO_PIN_STRIP)]

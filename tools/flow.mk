@@ -21,7 +21,8 @@ PNR_CORES ?= $(JOBS)
 # one OpenROAD script under the flow's variables
 PNR_SCRIPT = $(PNR_FLOW) run RUN_SCRIPT=$(1)
 
-# equivalence job in folder $(1) for top $(2): reference $(3), netlist $(4), hints $(5)
+# equivalence job in folder $(1) for top $(2): reference $(3), netlist $(4), hints $(5),
+# wall budget $(6) in s if given
 # eqcheck refuses inputs in its working folder, so they are copied one folder below
 EQUIV_RUN = rm -rf $(1) && mkdir -p $(1)/in && \
   cp $(3) $(1)/in/reference.v && cp $(3).boxes $(1)/in/reference.v.boxes && \
@@ -41,10 +42,11 @@ EQUIV_RUN = rm -rf $(1) && mkdir -p $(1)/in && \
     echo "hints: ['in/stages']"; \
     echo "report_json: 'report.json'"; \
     echo "log_file: 'equiv.log'"; \
-    echo "threads: $(JOBS)"; \
-    echo "budget_wall_s: $(EQUIV_BUDGET)"; } > $(1)/job.yaml && \
+    echo "threads: $(PNR_CORES)"; \
+    echo "budget_wall_s: $(or $(6),$(EQUIV_BUDGET))"; } > $(1)/job.yaml && \
   cd $(1) && $(EQUIV_CMD) --config job.yaml > run.log 2>&1
 EQUIV_BUDGET ?= 3600
+EQUIV_BUILD_BUDGET ?= 3600
 EQUIV_RESET_CYCLES ?= 4
 comma := ,
 empty :=

@@ -7,13 +7,15 @@ SYN_CHECKS := syn/checks.tcl
 SYN_KEEP_dec := slp_arith_bypass_dec slp_arith_pair_dec slp_arith_ctx_dec
 SYN_KEEP_slp_arith_dec := $(SYN_KEEP_dec)
 
-# a build past 40,000 cells is laid out unit by unit; shared units once
+# units laid out alone besides the whole builds; shared units once
 PNR_UNITS_common := slp_job slp_err slp_ctx slp_nbr
 PNR_UNITS_dec := slp_bits_dec slp_arith_dec slp_port_dec slp_avc_dec slp_hevc_dec
 PNR_UNITS_enc := slp_bits_enc slp_arith_enc slp_port_enc slp_avc_enc slp_hevc_enc
 
-# the H.265 encoder walk is also laid out and proved in its two halves
-PNR_HALVES := slp_hevc_enc_prep slp_hevc_enc_emit
+# The H.265 encoder walk is also laid out and proved in its parts. The record reader
+# joins them once the encoder's file list holds its file.
+PNR_HALVES := slp_hevc_enc_prep slp_hevc_enc_emit \
+  $(filter slp_hevc_enc_read,$(basename $(notdir $(shell cat $(RTL_F_enc)))))
 PNR_UNITS := $(PNR_UNITS_common) $(PNR_UNITS_dec) $(PNR_UNITS_enc) $(PNR_HALVES)
 
 # a unit takes the decoder list if that list holds its file
@@ -47,15 +49,31 @@ synth-unit:
 	@$(call SYNTH_SUMMARY,$(BUILD)/synth/unit/$(UNIT))
 
 # layout of each unit, timing at both corners, then equivalence of the routed netlist;
-# then each whole build laid out and timed
-pnr: $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-build-,$(VARIANTS))
-	@for unit in $(PNR_UNITS); do cat $(BUILD)/pnr/$$unit/summary.txt; done
-	@for variant in $(VARIANTS); do cat $(BUILD)/pnr/build_$$variant/summary.txt; done
+# then each whole build laid out, timed and proved the same way. The builds come first,
+# so that under make -j they start before the units.
+PNR_TARGETS := $(addprefix pnr-build-,$(VARIANTS)) $(addprefix pnr-,$(PNR_UNITS))
+
+pnr: $(PNR_TARGETS)
+	@for unit in $(PNR_UNITS); do head -1 $(BUILD)/pnr/$$unit/summary.txt; done
+	@for variant in $(VARIANTS); do head -1 $(BUILD)/pnr/build_$$variant/summary.txt; done
+
+# verdict of folder $(1) for target $(2): sign-off and proof must both have passed
+define pnr_verdict
+signoff=$$(cat $(1)/signoff.status); equiv=$$(cat $(1)/equiv.status); \
+  if [ "$$signoff" = 0 ] && [ "$$equiv" = 0 ]; then verdict=pass; else verdict=fail; fi; \
+  { echo "$(2): $$verdict (sign-off exit $$signoff, equivalence exit $$equiv, wall time $$(( $$(date +%s) - $$(cat $(1)/start) )) s)"; \
+    $(call SYNTH_SUMMARY,$(1)/synth); cat $(1)/signoff/signoff.rpt; \
+    $(call EQUIV_SUMMARY,$(1)/equiv) || echo "equivalence: no verdict in the log"; } \
+  > $(1)/summary.txt; \
+  head -1 $(1)/summary.txt; tail -1 $(1)/summary.txt; \
+  test $$verdict = pass
+endef
 
 pnr-%:
 	rm -rf $(BUILD)/pnr/$*
 	@mkdir -p $(BUILD)/pnr/$*/synth
-	SYNTH_THREADS=$(JOBS) $(SYNTH_CMD) $* $(call unit_list,$*) $(SYN_SDC) $(BUILD)/pnr/$*/synth \
+	@date +%s > $(BUILD)/pnr/$*/start
+	SYNTH_THREADS=$(PNR_CORES) $(SYNTH_CMD) $* $(call unit_list,$*) $(SYN_SDC) $(BUILD)/pnr/$*/synth \
 	  "$(SYN_KEEP_$*)" $(SYN_CHECKS) > $(BUILD)/pnr/$*/synth/synth.log 2>&1 \
 	  || { tail -30 $(BUILD)/pnr/$*/synth/synth.log; echo "FAIL pnr $*: synthesis"; exit 1; }
 	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(abspath $(BUILD)/pnr/$*/flow) \
@@ -75,21 +93,15 @@ pnr-equiv-%:
 	@test -f $(BUILD)/pnr/$*/signoff.status || { echo "FAIL pnr $*: no layout, run make pnr-$*"; exit 1; }
 	@$(call EQUIV_RUN,$(abspath $(BUILD)/pnr/$*/equiv),$*,$(abspath $(BUILD)/pnr/$*/synth/ref/$*.ref.v),$(abspath $(BUILD)/pnr/$*/flow/results/asap7/$*/base/6_final.v),$(abspath $(BUILD)/pnr/$*/synth/stages)); \
 	  echo $$? > $(abspath $(BUILD)/pnr/$*/equiv.status)
-	@signoff=$$(cat $(BUILD)/pnr/$*/signoff.status); equiv=$$(cat $(BUILD)/pnr/$*/equiv.status); \
-	  if [ "$$signoff" = 0 ] && [ "$$equiv" = 0 ]; then verdict=pass; else verdict=fail; fi; \
-	  { echo "pnr $*: $$verdict (sign-off exit $$signoff, equivalence exit $$equiv)"; \
-	    $(call SYNTH_SUMMARY,$(BUILD)/pnr/$*/synth); cat $(BUILD)/pnr/$*/signoff/signoff.rpt; \
-	    $(call EQUIV_SUMMARY,$(BUILD)/pnr/$*/equiv) || echo "equivalence: no verdict in the log"; } \
-	  > $(BUILD)/pnr/$*/summary.txt; \
-	  head -1 $(BUILD)/pnr/$*/summary.txt; tail -1 $(BUILD)/pnr/$*/summary.txt; \
-	  test $$verdict = pass
+	@$(call pnr_verdict,$(BUILD)/pnr/$*,pnr $*)
 
-# a whole build laid out and timed at both corners, for the paths between units;
-# its equivalence is proved unit by unit
+# a whole build laid out and timed at both corners, for the paths between units,
+# and its routed netlist proved equal to the RTL in one piece
 pnr-build-%:
 	rm -rf $(BUILD)/pnr/build_$*
 	@mkdir -p $(BUILD)/pnr/build_$*/synth
-	SYNTH_THREADS=$(JOBS) $(SYNTH_CMD) $(TOP_$*) $(RTL_F_$*) $(SYN_SDC) $(BUILD)/pnr/build_$*/synth \
+	@date +%s > $(BUILD)/pnr/build_$*/start
+	SYNTH_THREADS=$(PNR_CORES) $(SYNTH_CMD) $(TOP_$*) $(RTL_F_$*) $(SYN_SDC) $(BUILD)/pnr/build_$*/synth \
 	  "$(SYN_KEEP_$*)" $(SYN_CHECKS) > $(BUILD)/pnr/build_$*/synth/synth.log 2>&1 \
 	  || { tail -30 $(BUILD)/pnr/build_$*/synth/synth.log; echo "FAIL pnr-build $*: synthesis"; exit 1; }
 	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(abspath $(BUILD)/pnr/build_$*/flow) \
@@ -100,10 +112,15 @@ pnr-build-%:
 	  WORK_HOME=$(abspath $(BUILD)/pnr/build_$*/flow) DESIGN_NAME=$(TOP_$*) \
 	  PNR_NETLIST=$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v) \
 	  SIGNOFF_DIR=$(abspath $(BUILD)/pnr/build_$*/signoff) > $(BUILD)/pnr/build_$*/signoff.log 2>&1; \
-	  status=$$?; cat $(BUILD)/pnr/build_$*/signoff/signoff.rpt; test $$status -eq 0 \
-	  || { echo "FAIL pnr-build $*: sign-off"; exit 1; }
-	@{ echo "pnr-build $*: pass"; $(call SYNTH_SUMMARY,$(BUILD)/pnr/build_$*/synth); \
-	   cat $(BUILD)/pnr/build_$*/signoff/signoff.rpt; } > $(BUILD)/pnr/build_$*/summary.txt
+	  echo $$? > $(BUILD)/pnr/build_$*/signoff.status
+	@cat $(BUILD)/pnr/build_$*/signoff/signoff.rpt
+	@$(MAKE) --no-print-directory pnr-build-equiv-$*
+
+pnr-build-equiv-%:
+	@test -f $(BUILD)/pnr/build_$*/signoff.status || { echo "FAIL pnr-build $*: no layout, run make pnr-build-$*"; exit 1; }
+	@$(call EQUIV_RUN,$(abspath $(BUILD)/pnr/build_$*/equiv),$(TOP_$*),$(abspath $(BUILD)/pnr/build_$*/synth/ref/$(TOP_$*).ref.v),$(abspath $(BUILD)/pnr/build_$*/flow/results/asap7/$(TOP_$*)/base/6_final.v),$(abspath $(BUILD)/pnr/build_$*/synth/stages),$(EQUIV_BUILD_BUDGET)); \
+	  echo $$? > $(abspath $(BUILD)/pnr/build_$*/equiv.status)
+	@$(call pnr_verdict,$(BUILD)/pnr/build_$*,pnr-build $*)
 
 # The synthesized netlist of each build runs the smoke test and a random job mix of
 # each standard from unknown register values. SLP_GATES leaves out the testbench

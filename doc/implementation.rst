@@ -140,17 +140,22 @@ The file also names these path groups of the decoder, reported with
 Layout
 ------
 
-``make pnr`` lays out every unit alone and then each whole build. The units
-carry the equivalence proof, because a build synthesizes to about 200,000
-cells, over the 40,000 at which a block may be split. Every unit is
-synthesized alone, laid out by the stock OpenROAD-flow-scripts with
+``make pnr`` lays out each whole build and every unit alone. Each is
+synthesized, laid out by the stock OpenROAD-flow-scripts with
 ``pnr/config.mk`` and ``syn/slp_cabac.sdc``, timed at both corners by
-``pnr/signoff.tcl`` and then proved equal to its RTL (``make pnr-<unit>``).
-The proof runs even when the timing of the unit failed, so that every unit
-ends with an answer to both, and ``make pnr-equiv-<unit>`` repeats the proof
-alone on the last layout. Each build is then synthesized, laid out and timed
-whole with the same config and constraints (``make pnr-build-dec``, ``make
-pnr-build-enc``), so the paths between units are timed after routing too.
+``pnr/signoff.tcl`` and then proved equal to its RTL (``make pnr-build-dec``,
+``make pnr-build-enc``, ``make pnr-<unit>``). The proof runs even when the
+timing failed, so that every layout ends with an answer to both, and ``make
+pnr-build-equiv-<variant>`` and ``make pnr-equiv-<unit>`` repeat the proof
+alone on the last layout. The whole builds time the paths between units after
+routing, and their proof covers the logic outside the units. The units give
+the timing of each unit against the port delays of the constraints, and a
+proof that stays small where a change touches only one unit.
+
+The layouts are independent of one another. ``make -j4 pnr PNR_CORES=2``
+runs four at a time with two threads each, and the builds, which take longest,
+start first. The first line of each ``summary.txt`` gives the verdict and the
+wall time of its target.
 
 .. list-table::
    :header-rows: 1
@@ -167,18 +172,21 @@ pnr-build-enc``), so the paths between units are timed after routing too.
      - encoder
    * - ``slp_hevc_enc_prep``, ``slp_hevc_enc_emit``
      - encoder, the two halves of ``slp_hevc_enc`` again on their own
+   * - ``slp_hevc_enc_read``
+     - encoder, the record reader of ``slp_hevc_enc`` on its own, once its
+       file is in ``rtl/slp_cabac_enc.f``
 
-``slp_hevc_enc`` is laid out whole and in its two halves, the preparation and
-the emit stage. The halves are proved on their own because the proof of the
-whole unit ends without an answer (see the results). The logic of
-``slp_hevc_enc`` outside the halves (the record reader and its header check)
-is laid out and timed only within the whole unit.
+``slp_hevc_enc`` is laid out whole and in its parts, the record reader, the
+preparation and the emit stage. The parts are proved on their own because the
+proof of the whole unit has ended without an answer (see the results).
+``make pnr`` takes ``slp_hevc_enc_read`` into its list when the encoder's file
+list names ``rtl/hevc/slp_hevc_enc_read.sv``.
 
 In a unit layout the port delays of the constraints stand for the neighbor
 units, so a path between two units has 30 % of the cycle on each side. The top
 modules and ``slp_core`` hold the reset synchronizers, the wiring and some
 glue logic (about 400 cells in ``slp_core``). Only the whole-build layouts
-cover them, and no proof does.
+and their proofs cover them.
 
 .. list-table::
    :header-rows: 1
@@ -192,9 +200,9 @@ cover them, and no proof does.
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
      - ``fakeram7_256x32``, ``fakeregfile_32x46``, ``fakeregfile_128x64``
    * - ``MACRO_PLACE_HALO``
-     - 4 um by 4 um, because with 2 um the router left spacing faults at the
-       register-file pins (all on M4 along one edge) in one placement of
-       ``slp_job``
+     - 4 um by 4 um
+   * - ``MACRO_PIN_STRIP``, ``POST_MACRO_PLACE_TCL``
+     - 0.5 um, ``pnr/macro_pins.tcl``, see below
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*`` (the fake macros have no layout)
    * - ``CORE_UTILIZATION``, ``CORE_ASPECT_RATIO``, ``CORE_MARGIN``
@@ -208,6 +216,19 @@ cover them, and no proof does.
      - pins on every track, because small units have several hundred ports
    * - ``HOLD_SLACK_MARGIN``
      - 10 ps, because extraction after routing moves early paths by a few ps
+
+Every signal pin of the fake macros is a 24 nm square on M4 along one edge,
+two or three M4 tracks apart and a few tens of nm from the wide M4 power
+straps inside the macro. Where the macro placer puts a macro so that an M5 track crosses the pin
+column, the router can reach a pin with a via from M5, whose M4 enclosure then
+comes within spacing of a strap, or step down to M3 right at the edge, where
+the vias of neighboring pins collide. Both left spacing faults and shorts
+along one pin edge in some placements (of ``slp_job`` and of both whole
+builds) and none in others. ``pnr/macro_pins.tcl`` runs after macro placement
+and closes a strip of ``MACRO_PIN_STRIP`` along the pin edge of every macro,
+from 0.1 um inside it outward, to M3, M5 and cells (a routing obstruction on
+each layer and a placement blockage). Each pin then leaves on its own M4 track
+and changes layer only past the strip.
 
 A unit or build passes when every check of the table holds. Each figure is
 written to ``$(BUILD)/pnr/<unit>/signoff/signoff.rpt`` (``build_dec`` and
@@ -228,17 +249,19 @@ corner and the named paths of ``syn/checks.tcl`` at WC beside it, and
      - none
    * - violations in the router's DRC report
      - none
-   * - equivalence of the routed netlist of a unit with its RTL
-     - proved (exit 0 of the check); no answer within the budget of one hour
-       fails
+   * - equivalence of the routed netlist with its RTL
+     - proved; no answer within the budget fails
 
 The routed netlist is compared with the reference that synthesis wrote from
 the same RTL, with the synthesis stages as hints. Registers are matched by
 function, not by name, because synthesis merges and removes registers of the
 RTL. Both designs start with ``rst_ni`` low for four cycles, so the proof
 covers the design after reset. Values before reset are left to the
-gate-level simulation. The routed netlists of the whole builds are not given
-to the proof.
+gate-level simulation. The routed netlist of a whole build is given to the
+same check in one piece, with its own budget (``EQUIV_BUILD_BUDGET``, one
+hour), so a build passes only when its netlist is proved. No answer within the
+budget is written to ``summary.txt`` with the reason that the check gives, and
+the build fails.
 
 Gate-level simulation
 ---------------------
@@ -913,8 +936,9 @@ Not run or not passed
 * The whole encoder and the whole ``slp_hevc_enc`` were not laid out again
   on the RTL of aa90e42, and the units that it left unchanged keep their
   figures of 3840839.
-* No proof covers the routed netlists of the whole builds, nor the glue of
-  the top modules and ``slp_core``.
+* The proof of the routed whole encoder ended without an answer after its
+  hour on the RTL of 0b60126 (``make pnr-build-enc``), so that build fails and
+  the glue of the top modules and ``slp_core`` is not proved.
 * The ideal-clock slack of synthesis is negative in the decoder: -68.2 ps
   (total -1,361.7 ps, ``make synth-dec``, RTL of ed1adc6) from the H.265
   request walk's descriptor register (``u_hevc.u_req.desc_q[290]``) into the

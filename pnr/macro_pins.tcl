@@ -1,4 +1,4 @@
-# Every signal pin of the fake macros is a 24 nm M4 stub on one edge, three M4 tracks apart,
+# Every signal pin of the fake macros is a 24 nm M4 stub on one edge, two or three tracks apart,
 # next to wide M4 power straps inside the macro. Where an M5 track crosses the pin column the
 # router can drop a via onto the pin, and its M4 enclosure then reaches the strap. Or it steps
 # down to M3 right at the edge, where the vias of neighboring pins collide. A strip along the

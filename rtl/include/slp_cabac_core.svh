@@ -3,7 +3,6 @@
   logic drain;
   logic abort;
   logic flush;
-  logic port_idle;
   logic head_valid;
   logic [JobTagW-1:0] head_tag;
   logic begin_job;
@@ -11,11 +10,10 @@
   slp_job_cfg_t job_cfg;
   logic job_active;
   logic job_end;
-  logic units_idle;
   logic eng_idle;
-  logic units_wait;
   logic wait_mem;
   logic wait_syn;
+  logic bits_starved;
   logic stall_window;
   slp_stall_t stall_cause;
 
@@ -49,15 +47,8 @@
   // errors and statistics
   slp_err_ev_t [ErrSrcN-1:ErrSrcBits] err_ev;
   logic [31:0] byte_pos;
-  logic [15:0] blocks;
-  logic [31:0] regular_bins;
-  logic [31:0] bypass_bins;
-  logic [15:0] term_bins;
-  logic [31:0] stream_bytes;
-  logic bits_idle;
-  logic arith_idle;
-  logic avc_idle;
-  logic hevc_idle;
+  slp_job_stats_t stats;
+  slp_unit_idle_t unit_idle;
 
   // residual blocks and bin requests
   slp_resid_t resid;
@@ -95,7 +86,6 @@
       .drain_o        (drain),
       .abort_o        (abort),
       .flush_o        (flush),
-      .port_idle_i    (port_idle),
       .head_valid_o   (head_valid),
       .head_tag_o     (head_tag),
       .begin_i        (begin_job),
@@ -103,7 +93,7 @@
       .job_cfg_o      (job_cfg),
       .job_active_o   (job_active),
       .job_end_i      (job_end),
-      .units_idle_i   (units_idle),
+      .unit_idle_i    (unit_idle),
       .eng_idle_o     (eng_idle),
       .tbl_load_o     (tbl_load),
       .tbl_beat_o     (tbl_beat),
@@ -130,12 +120,9 @@
       .overflow_i     (overflow),
       .unit_err_i     (err_ev),
       .byte_pos_i     (byte_pos),
-      .blocks_i       (blocks),
-      .units_wait_i   (units_wait),
-      .regular_bins_i (regular_bins),
-      .bypass_bins_i  (bypass_bins),
-      .term_bins_i    (term_bins),
-      .stream_bytes_i (stream_bytes),
+      .stats_i        (stats),
+      .syn_wait_i     (wait_syn),
+      .bits_starved_i (bits_starved),
       .nbr_req_i      (nbr_req),
       .nbr_ready_o    (nbr_ready),
       .nbr_rsp_valid_o(nbr_rsp_valid),
@@ -143,4 +130,5 @@
       .wait_mem_o     (wait_mem)
   );
 
-  assign units_idle = bits_idle && arith_idle && avc_idle && hevc_idle;
+  // the bus side counts the record bytes
+  assign stats.record_bytes = '0;

@@ -475,6 +475,15 @@ package slp_pkg;
   localparam int unsigned ErrSrcAvc = 4;
   localparam int unsigned ErrSrcHevc = 5;
 
+  // idle flags of the engine units
+  typedef struct packed {
+    logic bits;
+    logic arith;
+    logic port;
+    logic avc;
+    logic hevc;
+  } slp_unit_idle_t;
+
   // H.264 context offsets (ctxIdxOffset of the standard)
   localparam int unsigned AvcCbfOffset = 85;
   localparam int unsigned AvcSigFrameOffset = 105;

@@ -18,7 +18,6 @@ module slp_cabac_dec
   logic [2:0] win_bitpos;
   logic trail_check;
   logic trail_done;
-  logic bits_starved;
 
   // bins and records
   slp_bin_req_t bin_req;
@@ -52,9 +51,9 @@ module slp_cabac_dec
       .trail_done_o  (trail_done),
       .err_o         (err_ev[ErrSrcBits]),
       .byte_pos_o    (byte_pos),
-      .stream_bytes_o(stream_bytes),
+      .stream_bytes_o(stats.stream_bytes),
       .starved_o     (bits_starved),
-      .idle_o        (bits_idle)
+      .idle_o        (unit_idle.bits)
   );
 
   slp_arith_dec u_arith (
@@ -107,7 +106,7 @@ module slp_cabac_dec
       .rec_valid_o    (avc_rec_valid),
       .rec_ready_i    (avc_rec_ready),
       .err_o          (err_ev[ErrSrcAvc]),
-      .idle_o         (avc_idle)
+      .idle_o         (unit_idle.avc)
   );
 
   slp_hevc_dec u_hevc (
@@ -131,7 +130,7 @@ module slp_cabac_dec
       .rec_valid_o    (hevc_rec_valid),
       .rec_ready_i    (hevc_rec_ready),
       .err_o          (err_ev[ErrSrcHevc]),
-      .idle_o         (hevc_idle)
+      .idle_o         (unit_idle.hevc)
   );
 
   // record merge: one walk is active per job
@@ -152,7 +151,6 @@ module slp_cabac_dec
   assign sout_beat = '0;
   assign sout_valid = 1'b0;
   assign overflow = 1'b0;
-  assign units_wait = wait_syn || bits_starved;
 
   `SLP_ASSERT(one_walk_writes, !(avc_rec_valid && hevc_rec_valid))
   `SLP_ASSERT_KNOWN(syn_rsp_valid_known, syn_rsp_valid_o)

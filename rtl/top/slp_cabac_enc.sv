@@ -47,15 +47,15 @@ module slp_cabac_enc
       .sout_ready_i  (sout_ready),
       .overflow_o    (overflow),
       .done_o        (bits_done),
-      .stream_bytes_o(stream_bytes),
+      .stream_bytes_o(stats.stream_bytes),
       .err_o         (err_ev[ErrSrcBits]),
-      .idle_o        (bits_idle)
+      .idle_o        (unit_idle.bits)
   );
 
   slp_port_enc u_port (
       `include "slp_cabac_port.svh"
       .bits_done_i (bits_done),
-      .arith_idle_i(arith_idle)
+      .arith_idle_i(unit_idle.arith)
   );
 
   slp_avc_enc u_avc (
@@ -84,7 +84,7 @@ module slp_cabac_enc
       .nbr_rsp_valid_i(nbr_rsp_valid),
       .nbr_rsp_i      (nbr_rsp),
       .err_o          (err_ev[ErrSrcAvc]),
-      .idle_o         (avc_idle)
+      .idle_o         (unit_idle.avc)
   );
 
   slp_hevc_enc u_hevc (
@@ -106,17 +106,19 @@ module slp_cabac_enc
       .done_cbf_o     (hevc_done_cbf),
       .done_sb_count_o(hevc_done_sb_count),
       .err_o          (err_ev[ErrSrcHevc]),
-      .idle_o         (hevc_idle)
+      .idle_o         (unit_idle.hevc)
   );
 
   // record stream goes to the walk of the running standard
-  assign in_ready   = (job_cfg.standard == StdHevc) ? hevc_rin_ready : avc_rin_ready;
+  assign in_ready = (job_cfg.standard == StdHevc) ? hevc_rin_ready : avc_rin_ready;
 
   // no record output in the encoder
-  assign rec_beat   = '0;
-  assign rec_valid  = 1'b0;
-  assign byte_pos   = stream_bytes;
-  assign units_wait = wait_syn;
+  assign rec_beat = '0;
+  assign rec_valid = 1'b0;
+
+  // no bit window in the encoder
+  assign bits_starved = 1'b0;
+  assign byte_pos = stats.stream_bytes;
 
   `SLP_ASSERT_KNOWN(syn_rsp_valid_known, syn_rsp_valid_o)
 

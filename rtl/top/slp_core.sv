@@ -53,7 +53,6 @@ module slp_core
     output logic drain_o,
     output logic abort_o,
     output logic flush_o,
-    input logic port_idle_i,
     output logic head_valid_o,
     output logic [JobTagW-1:0] head_tag_o,
     input logic begin_i,
@@ -61,7 +60,7 @@ module slp_core
     output slp_job_cfg_t job_cfg_o,
     output logic job_active_o,
     input logic job_end_i,
-    input logic units_idle_i,
+    input slp_unit_idle_t unit_idle_i,
     output logic eng_idle_o,
     output logic tbl_load_o,
     output slp_rd_beat_t tbl_beat_o,
@@ -88,12 +87,9 @@ module slp_core
     input logic overflow_i,
     input slp_err_ev_t [ErrSrcN-1:ErrSrcBits] unit_err_i,
     input logic [31:0] byte_pos_i,
-    input logic [15:0] blocks_i,
-    input logic units_wait_i,
-    input logic [31:0] regular_bins_i,
-    input logic [31:0] bypass_bins_i,
-    input logic [15:0] term_bins_i,
-    input logic [31:0] stream_bytes_i,
+    input slp_job_stats_t stats_i,
+    input logic syn_wait_i,
+    input logic bits_starved_i,
     input slp_nbr_req_t nbr_req_i,
     output logic nbr_ready_o,
     output logic nbr_rsp_valid_o,
@@ -118,7 +114,6 @@ module slp_core
   logic [31:0] wdog_base;
   logic [31:0] wdog_per_byte;
   logic [31:0] wdog_per_block;
-  slp_job_stats_t stats;
 
   logic init_start;
   slp_rd_beat_t init_beat;
@@ -203,7 +198,7 @@ module slp_core
       .irq_o            (irq_o),
       .eng_rst_req_o    (eng_rst_req),
       .drain_o          (drain),
-      .port_idle_i      (port_idle_i),
+      .port_idle_i      (unit_idle_i.port),
       .head_valid_o     (head_valid_o),
       .head_tag_o       (head_tag_o),
       .begin_i          (begin_i),
@@ -243,7 +238,7 @@ module slp_core
       .err_valid_i      (err_valid),
       .err_code_i       (err_code),
       .err_pos_i        (err_pos),
-      .stats_i          (stats),
+      .stats_i          (stats_i),
       .wdog_base_o      (wdog_base),
       .wdog_per_byte_o  (wdog_per_byte),
       .wdog_per_block_o (wdog_per_block),
@@ -264,8 +259,8 @@ module slp_core
       .wdog_per_byte_i (wdog_per_byte),
       .wdog_per_block_i(wdog_per_block),
       .slice_len_i     (job_cfg_o.slice_len),
-      .blocks_i        (blocks_i),
-      .wait_i          (wait_mem_o || units_wait_i),
+      .blocks_i        (stats_i.blocks),
+      .wait_i          (wait_mem_o || syn_wait_i || bits_starved_i),
       .abort_o         (abort),
       .err_valid_o     (err_valid),
       .err_code_o      (err_code),
@@ -315,15 +310,9 @@ module slp_core
   assign flush_o = abort || drain;
 
   // a copy reads the active bank, so the next job can't swap it in before the copy ends
-  assign eng_idle = units_idle_i && nbr_idle && !snap_busy;
+  assign eng_idle = unit_idle_i.bits && unit_idle_i.arith && unit_idle_i.avc && unit_idle_i.hevc &&
+      nbr_idle && !snap_busy;
   assign eng_idle_o = eng_idle;
-
-  assign stats.regular_bins = regular_bins_i;
-  assign stats.bypass_bins = bypass_bins_i;
-  assign stats.term_bins = term_bins_i;
-  assign stats.blocks = blocks_i;
-  assign stats.stream_bytes = stream_bytes_i;
-  assign stats.record_bytes = '0;
 
   `SLP_ASSERT_KNOWN(irq_known, irq_o)
 

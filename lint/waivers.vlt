@@ -3,12 +3,8 @@
 lint_off -rule UNUSEDPARAM -file "*slp_pkg.sv"
 // assertion disable conditions sample the asynchronous reset; no logic does
 lint_off -rule SYNCASYNCNET
-// each variant leaves the other variant's streams of slp_job open
+// each variant leaves open the core's stream ready of the other variant, and the encoder
+// leaves open the engine's run stall, which only the unit testbench counts
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/slp_cabac_*.sv"
-// stall causes leave the engine only for the testbench's throughput probe
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/slp_cabac_*.sv" -match "*stall_*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/include/slp_cabac_core.svh" -match "*'stall_cause'*"
-// each variant leaves the ready of the other variant's output stream unread
-lint_off -rule UNUSEDSIGNAL -file "*rtl/include/slp_cabac_core.svh" -match "*'sout_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/include/slp_cabac_core.svh" -match "*'rec_ready'*"
-
+// the stall cause leaves the engine only for the testbench's throughput probe
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/slp_cabac_*.sv" -match "*'stall_cause'*"

@@ -20,7 +20,8 @@ Units
    * - ``slp_core``
      - both
      - reset synchronizers, ``slp_job``, ``slp_err``, ``slp_ctx``,
-       ``slp_nbr`` and the statistics wiring, shared by both top levels
+       ``slp_nbr``, and the merge of the units' idle, wait and statistics
+       outputs, shared by both top levels
    * - ``slp_job``
      - both
      - registers, descriptor ring, job sequencing, table load, AXI4 master
@@ -51,6 +52,53 @@ Units
    * - ``slp_nbr``
      - both
      - H.264 neighbor line buffer on the single-port macro
+
+Top level
+---------
+
+``slp_cabac_dec`` and ``slp_cabac_enc`` have the same ports. Each contains
+``slp_core`` (``u_core``), its syntax port (``u_port``), engine
+(``u_arith``), bit stream unit (``u_bits``) and the two walks (``u_avc`` and
+``u_hevc``), connected by name. The only logic of a top level steers the job
+stream by the standard of the running job. The decoder passes the records of
+the walk of that standard to ``slp_core``, and the encoder offers the record
+stream to that walk and returns its ready.
+
+The units report to ``slp_core`` through these inputs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Sources and use
+   * - ``unit_idle_i``
+     - ``slp_unit_idle_t``
+     - ``idle_o`` of the bit stream unit, engine, syntax port and walks. The
+       engine is idle for the next job when every unit but the port is idle,
+       the line buffer is idle and no context copy is running. The port's
+       flag only ends the soft-reset drain.
+   * - ``unit_err_i``
+     - ``slp_err_ev_t`` per source, ``ErrSrcBits`` to ``ErrSrcHevc``
+     - ``err_o`` of each unit, to ``slp_err``
+   * - ``stats_i``
+     - ``slp_job_stats_t``
+     - bin counters of the engine, block counter of the port and byte
+       counter of the bit stream unit. The top level ties ``record_bytes``
+       to zero, because ``slp_job`` counts record bytes itself.
+   * - ``byte_pos_i``
+     - 32 bits
+     - ``byte_pos_o`` of ``slp_bits_dec``, or the byte counter of
+       ``slp_bits_enc``
+   * - ``syn_wait_i``, ``bits_starved_i``
+     - 1 bit each
+     - ``wait_o`` of the port and ``starved_o`` of ``slp_bits_dec`` (low in
+       the encoder). A cycle with either high is a wait for the watchdog.
+
+Each variant ties off the stream of ``slp_core`` that belongs to the other:
+the decoder has no slice output (``sout_beat_i``, ``sout_valid_i``,
+``overflow_i``) and the encoder no record output (``rec_beat_i``,
+``rec_valid_i``). Their ready outputs are left open.
 
 Job sequencing
 --------------

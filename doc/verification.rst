@@ -652,8 +652,8 @@ Deliberate test bugs
 
 Each fault is planted by ``dv/tests/plant_fault.sh`` in a copy of the RTL,
 never behind a switch in the product. It changes one net of the decoder's
-top level. ``make planted`` runs ``random`` on each copy and requires the
-message that names the fault.
+top level or of its ``slp_core``. ``make planted`` runs ``random`` on each
+copy and requires the message that names the fault.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1

@@ -31,8 +31,9 @@ transform block through a syntax port, in slice order.
 ```
 
 Both variants instantiate `slp_core`, which holds the reset synchronizers,
-`slp_job`, `slp_err`, `slp_ctx` and `slp_nbr`. Only the engine, the syntax
-port, the bit stream unit and the two walks differ between them.
+`slp_job`, `slp_err`, `slp_ctx` and `slp_nbr` and merges the idle, wait and
+statistics outputs of the other units. Only the engine, the syntax port, the
+bit stream unit and the two walks differ between them.
 
 ## Features
 
@@ -167,8 +168,5 @@ found by review, with its reason.
   must pin-reset the engine and the interconnect before trusting later jobs.
   A late B response of a saved-set write can then also set or clear the
   saved-set flags of a later job's completion record.
-- The two top levels share their pin list and their connections to the
-  core, the syntax port and the engine through include files in
-  `rtl/include`, which a reader has to open next to the top file.
 - 16-bit terminate and block counts of the completion record saturate on
   very large H.264 slices.

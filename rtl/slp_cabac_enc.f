@@ -38,6 +38,7 @@ rtl/avc/slp_avc_cbf.sv
 rtl/avc/slp_avc_enc.sv
 rtl/nbr/slp_nbr.sv
 rtl/hevc/slp_hevc_pkg.sv
+rtl/hevc/slp_hevc_enc_read.sv
 rtl/hevc/slp_hevc_enc_prep.sv
 rtl/hevc/slp_hevc_enc_emit.sv
 rtl/hevc/slp_hevc_enc.sv

@@ -8,6 +8,7 @@ rtl/hevc/slp_hevc_dec_req.sv
 rtl/hevc/slp_hevc_dec_res.sv
 rtl/hevc/slp_hevc_dec_rec.sv
 rtl/hevc/slp_hevc_dec.sv
+rtl/hevc/slp_hevc_enc_read.sv
 rtl/hevc/slp_hevc_enc_prep.sv
 rtl/hevc/slp_hevc_enc_emit.sv
 rtl/hevc/slp_hevc_enc.sv

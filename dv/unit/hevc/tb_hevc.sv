@@ -563,9 +563,9 @@ module tb_hevc;
       @(posedge clk);
     end
     if (e_exp_done.size() != 0 || e_ref.size() != 0) begin
-      $display("state: rd %0d pend %0d halt %0d resid v/r %b%b rin v/r %b%b item %0d", u_enc.st_q,
-               u_enc.pend_valid_q, u_enc.halt_q, e_resid_valid, e_resid_ready, rin_valid,
-               rin_ready, u_enc.item_valid_q);
+      $display("state: read %0d pending %0d halt %0d resid v/r %b%b rin v/r %b%b item %0d",
+               u_enc.u_read.state_q, u_enc.u_read.pending_valid_q, u_enc.u_read.halt_q,
+               e_resid_valid, e_resid_ready, rin_valid, rin_ready, u_enc.u_read.item_valid_q);
       fail($sformatf(
            "%s: timeout with %0d blocks and %0d bins left", name, e_exp_done.size(), e_ref.size()));
     end

@@ -445,16 +445,16 @@ module tb_hevc;
                    e_req.ctx[0], e_req.ctx[1], e_req.value[3:0]);
         end
       end
-      if (trace && u_enc.u_emit.bld_take) begin
+      if (trace && u_enc.u_emit.builder_take) begin
         $display("%0d take kind %0d sb %0d sig %b count %0d signs %0d need %b", cycle,
                  u_enc.u_emit.prep_i.kind, u_enc.u_emit.prep_i.sb, u_enc.u_emit.prep_i.sig,
                  u_enc.u_emit.prep_i.sig_count, u_enc.u_emit.prep_i.sign_count,
                  u_enc.u_emit.prep_i.need);
       end
-      if (trace && (u_enc.u_emit.add0_len != 0 || u_enc.u_emit.seg_push)) begin
-        $display("%0d bld %0d add %0d+%0d push %0d len %0d mask %b", cycle, u_enc.u_emit.bld_q,
-                 u_enc.u_emit.add0_len, u_enc.u_emit.add1_len, u_enc.u_emit.seg_push,
-                 u_enc.u_emit.seg_in.len, u_enc.u_emit.mask_q);
+      if (trace && (u_enc.u_emit.join0_len != 0 || u_enc.u_emit.segment_push)) begin
+        $display("%0d bld %0d add %0d+%0d push %0d len %0d mask %b", cycle, u_enc.u_emit.builder_q,
+                 u_enc.u_emit.join0_len, u_enc.u_emit.join1_len, u_enc.u_emit.segment_push,
+                 u_enc.u_emit.segment_in.len, u_enc.u_emit.level_mask_q);
       end
       if (e_req_valid && e_req_ready) begin
         e_req_count++;

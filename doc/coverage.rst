@@ -152,8 +152,8 @@ the line. ``region`` excludes every point from the line to the next
        instead
    * - ``default`` arms of the state cases in ``slp_job_fetch``
        (``nx_state_q``, ``tbl_state_q``), ``slp_job_seq`` (``cw_state_q``),
-       ``slp_job_srst``, ``slp_hevc_enc`` (``st_q``) and
-       ``slp_hevc_enc_emit`` (``bld_q``)
+       ``slp_job_srst``, ``slp_hevc_enc_read`` (``state_q``) and
+       ``slp_hevc_enc_emit`` (``builder_q``)
      - each case lists every member of its enum, and the register is reset
        asynchronously and only assigned members
    * - ``slp_axi``, the ```ifndef SYNTHESIS`` block

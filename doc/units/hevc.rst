@@ -265,6 +265,43 @@ beats, an unlisted one with its coded_sub_block_flag of 0, and an unlisted
 sub-block 0 with sixteen significance flags of 0. Two unlisted sub-blocks
 other than sub-block 0 are taken in one step.
 
+The walk has three units in a row: the record reader, the preparation stage
+and the emit stage. The record reader (``slp_hevc_enc_read``) takes the
+residual requests in order, holds the next one while it reads a block, and
+forms one item per step. It reads a block in four states:
+
+.. list-table:: Record reader states
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Cycle
+   * - ``ReadIdle``
+     - the held residual request becomes the block's request
+   * - ``ReadHeader``
+     - the header beat is taken once the queue of sub-block counts has room.
+       The field checks and the number of set bits in each byte of the
+       bitmap are registered with ``sb_count`` and the bitmap.
+   * - ``ReadCheck``
+     - the eight byte counts are added and compared with ``sb_count``, the
+       header error is raised, and the bitmap is put into scan order with
+       its last listed sub-block. A good header's ``sb_count`` enters the
+       queue of sub-block counts.
+   * - ``ReadWalk``
+     - one item per step from the last listed sub-block down to sub-block 0.
+       A listed sub-block's first beat is held until its second beat
+       arrives, and the item is formed in the cycle the second beat is taken.
+
+The bitmap is counted in bytes that are registered before their sum,
+because the equivalence proof of the routed netlist does not end on a 64-bit
+count and compare in one cycle. The scan ordering needs the second cycle in
+any case, so the split adds no cycle to a block. A header error is raised in
+the cycle after the header beat is taken, before any item of its block is
+formed. The reader also holds the walk's halt: its own first error, an
+error of the preparation stage, or a beat with ``err`` stops every stage
+until ``abort_i`` or ``job_start_i``. The queue of sub-block counts holds
+four blocks and is answered in order with ``done_valid_o``.
+
 Items pass a preparation stage of two cycles (``slp_hevc_enc_prep``: scan
 order, ranks, flags, signs, remaining levels, last position and the record
 checks), then ``slp_hevc_enc_emit``. There a walker writes the item's

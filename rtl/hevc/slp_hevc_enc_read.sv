@@ -26,9 +26,9 @@ module slp_hevc_enc_read
 
   `include "slp_assert.svh"
 
-  localparam int unsigned SliceCount = 8;
-  localparam int unsigned SliceW = 8;
-  localparam int unsigned SliceSumW = 4;
+  localparam int unsigned MapBytes = 8;
+  localparam int unsigned ByteW = 8;
+  localparam int unsigned ByteCountW = 4;
 
   typedef enum logic [1:0] {
     ReadIdle   = 2'd0,
@@ -52,9 +52,9 @@ module slp_hevc_enc_read
   // header check, one cycle after the header beat
   logic fields_bad_q;
   logic [SbCountW-1:0] sb_count_q;
-  logic [SliceCount-1:0][SliceSumW-1:0] slice_sum_q;
+  logic [MapBytes-1:0][ByteCountW-1:0] byte_count_q;
   logic fields_bad;
-  logic [SliceCount-1:0][SliceSumW-1:0] slice_sum;
+  logic [MapBytes-1:0][ByteCountW-1:0] byte_count;
   logic [SbCountW-1:0] map_count;
   logic header_bad;
 
@@ -90,7 +90,7 @@ module slp_hevc_enc_read
   assign log2_side = 2'(block_q.log2_size - 3'd2);
   assign header = slp_rec_hdr_t'(rin_i.data);
 
-  // header fields against the residual request, and the bitmap counted in slices
+  // header fields against the residual request, and the set bits of each bitmap byte
   always_comb begin
     logic [63:0] outside;
     outside = ~((64'd1 << (7'd1 << {log2_side, 1'b0})) - 64'd1);
@@ -102,33 +102,33 @@ module slp_hevc_enc_read
         (header.c_idx != block_q.c_idx) || (header.scan_idx != block_q.scan_idx) ||
         (header.blk_tag != block_q.blk_tag) || (header.sb_count == '0) ||
         ((header.bitmap & outside) != '0);
-    for (int s = 0; s < SliceCount; s++) begin
-      slice_sum[s] = '0;
-      for (int b = 0; b < SliceW; b++) begin
-        slice_sum[s] = slice_sum[s] + SliceSumW'(header.bitmap[s*SliceW+b]);
+    for (int s = 0; s < MapBytes; s++) begin
+      byte_count[s] = '0;
+      for (int b = 0; b < ByteW; b++) begin
+        byte_count[s] = byte_count[s] + ByteCountW'(header.bitmap[s*ByteW+b]);
       end
     end
   end
 
-  // The count of the 64-bit bitmap is split by a register stage because the
+  // The bitmap is counted by bytes, registered before the sum, because the
   // equivalence proof of a 64-bit count against its synthesized form does not end.
   always_comb begin
     map_count = '0;
-    for (int s = 0; s < SliceCount; s++) begin
-      map_count = map_count + SbCountW'(slice_sum_q[s]);
+    for (int s = 0; s < MapBytes; s++) begin
+      map_count = map_count + SbCountW'(byte_count_q[s]);
     end
     header_bad = fields_bad_q || (map_count != sb_count_q);
   end
 
   // listed sub-blocks in scan order, and the last one
   always_comb begin
-    logic [5:0] pos;
+    logic [5:0] sb_pos;
     listed  = '0;
     last_sb = '0;
     for (int i = 0; i < 64; i++) begin
-      pos = scan_pos(log2_side, block_q.scan_idx, 6'(i));
+      sb_pos = scan_pos(log2_side, block_q.scan_idx, 6'(i));
       if (i < (1 << {log2_side, 1'b0})) begin
-        listed[i] = bitmap_q[map_bit(log2_side, pos[2:0], pos[5:3])];
+        listed[i] = bitmap_q[map_bit(log2_side, sb_pos[2:0], sb_pos[5:3])];
       end
       if (listed[i]) begin
         last_sb = 6'(i);
@@ -231,7 +231,7 @@ module slp_hevc_enc_read
       halt_q <= 1'b0;
       fields_bad_q <= 1'b0;
       sb_count_q <= '0;
-      slice_sum_q <= '0;
+      byte_count_q <= '0;
       bitmap_q <= '0;
       listed_q <= '0;
       last_sb_q <= '0;
@@ -273,7 +273,7 @@ module slp_hevc_enc_read
           if (take_beat && !rin_i.err && !read_err) begin
             fields_bad_q <= fields_bad;
             sb_count_q <= header.sb_count;
-            slice_sum_q <= slice_sum;
+            byte_count_q <= byte_count;
             bitmap_q <= header.bitmap;
             state_q <= ReadCheck;
           end

@@ -17,7 +17,7 @@ module slp_avc_cbf
     input logic [2:0] cat_i,
     input logic [3:0] blk_idx_i,
     input logic [1:0] c_idx_i,
-    output logic [1:0] inc_o,
+    output logic [1:0] ctx_inc_o,
     input logic store_i,
     input logic store_cbf_i,
     output logic ready_o,
@@ -52,20 +52,20 @@ module slp_avc_cbf
   mb_state_e state_q;
   logic mb_valid_q;
   slp_unit_t unit_q;
-  mb_flags_t raw_q;
-  left_flags_t left_q;
-  logic [NbrFlagsW-1:0] above_q;
-  logic [NbrFlagsW-1:0] wr_flags_q;
-  logic [8:0] wr_col_q;
+  mb_flags_t flags_q;
+  left_flags_t left_flags_q;
+  logic [NbrFlagsW-1:0] above_flags_q;
+  logic [NbrFlagsW-1:0] write_flags_q;
+  logic [8:0] write_col_q;
   logic read_next_q;
   logic drop_q;
 
-  mb_flags_t cur;
-  logic [NbrFlagsW-1:0] bottom;
+  mb_flags_t cur_flags;
+  logic [NbrFlagsW-1:0] bottom_flags;
   logic take_unit;
   logic plane;
-  logic cond_a;
-  logic cond_b;
+  logic cond_term_a;
+  logic cond_term_b;
 
   // I_PCM, skip and coded_block_pattern applied to the flags of the current macroblock
   always_comb begin
@@ -74,69 +74,72 @@ module slp_avc_cbf
     chroma_coded = !unit_q.skip && (unit_q.cbp[5:4] != 2'd0);
     chroma_ac_coded = !unit_q.skip && (unit_q.cbp[5:4] == 2'd2);
     for (int b = 0; b < 16; b++) begin
-      cur.luma[b] = unit_q.ipcm || (!unit_q.skip && unit_q.cbp[b/4] && raw_q.luma[b]);
+      cur_flags.luma[b] = unit_q.ipcm || (!unit_q.skip && unit_q.cbp[b/4] && flags_q.luma[b]);
     end
-    cur.dc = unit_q.ipcm || (unit_q.intra16x16 && raw_q.dc);
+    cur_flags.dc = unit_q.ipcm || (unit_q.intra16x16 && flags_q.dc);
     for (int p = 0; p < 2; p++) begin
-      cur.chroma_dc[p] = unit_q.ipcm || (chroma_coded && raw_q.chroma_dc[p]);
+      cur_flags.chroma_dc[p] = unit_q.ipcm || (chroma_coded && flags_q.chroma_dc[p]);
       for (int b = 0; b < 4; b++) begin
-        cur.chroma_ac[p][b] = unit_q.ipcm || (chroma_ac_coded && raw_q.chroma_ac[p][b]);
+        cur_flags.chroma_ac[p][b] = unit_q.ipcm || (chroma_ac_coded && flags_q.chroma_ac[p][b]);
       end
     end
   end
 
   // bottom row for the line buffer
   always_comb begin
-    bottom = '0;
-    bottom[NbrLuma+:4] = {cur.luma[15], cur.luma[14], cur.luma[11], cur.luma[10]};
-    bottom[NbrCb+:2] = cur.chroma_ac[0][3:2];
-    bottom[NbrCr+:2] = cur.chroma_ac[1][3:2];
-    bottom[NbrLumaDc] = cur.dc;
-    bottom[NbrCbDc] = cur.chroma_dc[0];
-    bottom[NbrCrDc] = cur.chroma_dc[1];
+    bottom_flags = '0;
+    bottom_flags[NbrLuma+:4] = {
+      cur_flags.luma[15], cur_flags.luma[14], cur_flags.luma[11], cur_flags.luma[10]
+    };
+    bottom_flags[NbrCb+:2] = cur_flags.chroma_ac[0][3:2];
+    bottom_flags[NbrCr+:2] = cur_flags.chroma_ac[1][3:2];
+    bottom_flags[NbrLumaDc] = cur_flags.dc;
+    bottom_flags[NbrCbDc] = cur_flags.chroma_dc[0];
+    bottom_flags[NbrCrDc] = cur_flags.chroma_dc[1];
   end
 
   // condTermFlagA and condTermFlagB of the block named by cat_i, blk_idx_i, c_idx_i
   assign plane = (c_idx_i == 2'd2);
 
   always_comb begin
-    logic [1:0] x;
-    logic [1:0] y;
-    logic [1:0] x_left;
-    logic [1:0] y_up;
-    x = {blk_idx_i[2], blk_idx_i[0]};
-    y = {blk_idx_i[3], blk_idx_i[1]};
-    x_left = x - 2'd1;
-    y_up = y - 2'd1;
-    cond_a = unit_q.left_avail ? left_q.dc : unit_q.intra;
-    cond_b = unit_q.above_avail ? above_q[NbrLumaDc] : unit_q.intra;
+    logic [1:0] blk_x;
+    logic [1:0] blk_y;
+    logic [1:0] left_x;
+    logic [1:0] up_y;
+    blk_x = {blk_idx_i[2], blk_idx_i[0]};
+    blk_y = {blk_idx_i[3], blk_idx_i[1]};
+    left_x = blk_x - 2'd1;
+    up_y = blk_y - 2'd1;
+    cond_term_a = unit_q.left_avail ? left_flags_q.dc : unit_q.intra;
+    cond_term_b = unit_q.above_avail ? above_flags_q[NbrLumaDc] : unit_q.intra;
     case (cat_i)
       3'd1, 3'd2: begin
-        if (x != 2'd0) begin
-          cond_a = cur.luma[{y[1], x_left[1], y[0], x_left[0]}];
+        if (blk_x != 2'd0) begin
+          cond_term_a = cur_flags.luma[{blk_y[1], left_x[1], blk_y[0], left_x[0]}];
         end else begin
-          cond_a = unit_q.left_avail ? left_q.luma[y] : unit_q.intra;
+          cond_term_a = unit_q.left_avail ? left_flags_q.luma[blk_y] : unit_q.intra;
         end
-        if (y != 2'd0) begin
-          cond_b = cur.luma[{y_up[1], x[1], y_up[0], x[0]}];
+        if (blk_y != 2'd0) begin
+          cond_term_b = cur_flags.luma[{up_y[1], blk_x[1], up_y[0], blk_x[0]}];
         end else begin
-          cond_b = unit_q.above_avail ? above_q[NbrLuma+32'(x)] : unit_q.intra;
+          cond_term_b = unit_q.above_avail ? above_flags_q[NbrLuma+32'(blk_x)] : unit_q.intra;
         end
       end
       3'd3: begin
-        cond_a = unit_q.left_avail ? left_q.chroma_dc[plane] : unit_q.intra;
-        cond_b = unit_q.above_avail ? above_q[NbrCbDc+32'(plane)] : unit_q.intra;
+        cond_term_a = unit_q.left_avail ? left_flags_q.chroma_dc[plane] : unit_q.intra;
+        cond_term_b = unit_q.above_avail ? above_flags_q[NbrCbDc+32'(plane)] : unit_q.intra;
       end
       3'd4: begin
         if (blk_idx_i[0]) begin
-          cond_a = cur.chroma_ac[plane][{blk_idx_i[1], 1'b0}];
+          cond_term_a = cur_flags.chroma_ac[plane][{blk_idx_i[1], 1'b0}];
         end else begin
-          cond_a = unit_q.left_avail ? left_q.chroma_ac[plane][blk_idx_i[1]] : unit_q.intra;
+          cond_term_a = unit_q.left_avail ? left_flags_q.chroma_ac[plane][blk_idx_i[1]] :
+              unit_q.intra;
         end
         if (blk_idx_i[1]) begin
-          cond_b = cur.chroma_ac[plane][{1'b0, blk_idx_i[0]}];
+          cond_term_b = cur_flags.chroma_ac[plane][{1'b0, blk_idx_i[0]}];
         end else begin
-          cond_b = unit_q.above_avail ? above_q[NbrCb+2*32'(plane)+32'(blk_idx_i[0])] :
+          cond_term_b = unit_q.above_avail ? above_flags_q[NbrCb+2*32'(plane)+32'(blk_idx_i[0])] :
               unit_q.intra;
         end
       end
@@ -145,7 +148,7 @@ module slp_avc_cbf
     endcase
   end
 
-  assign inc_o = {cond_b, cond_a};
+  assign ctx_inc_o = {cond_term_b, cond_term_a};
 
   // units: the previous macroblock goes to the line buffer and becomes the left one
   assign take_unit = unit_valid_i && unit_ready_o;
@@ -156,19 +159,19 @@ module slp_avc_cbf
       state_q <= MbReady;
       mb_valid_q <= 1'b0;
       unit_q <= '0;
-      raw_q <= '0;
-      left_q <= '0;
-      above_q <= '0;
-      wr_flags_q <= '0;
-      wr_col_q <= '0;
+      flags_q <= '0;
+      left_flags_q <= '0;
+      above_flags_q <= '0;
+      write_flags_q <= '0;
+      write_col_q <= '0;
       read_next_q <= 1'b0;
       drop_q <= 1'b0;
     end else if (job_start_i) begin
       state_q <= MbReady;
       mb_valid_q <= 1'b0;
       unit_q <= '0;
-      raw_q <= '0;
-      left_q <= '0;
+      flags_q <= '0;
+      left_flags_q <= '0;
       drop_q <= 1'b0;
     end else begin
       if (abort_i) begin
@@ -177,20 +180,22 @@ module slp_avc_cbf
 
       if (take_unit) begin
         if (mb_valid_q) begin
-          left_q.luma <= {cur.luma[15], cur.luma[13], cur.luma[7], cur.luma[5]};
-          left_q.dc <= cur.dc;
-          left_q.chroma_dc <= cur.chroma_dc;
-          left_q.chroma_ac[0] <= {cur.chroma_ac[0][3], cur.chroma_ac[0][1]};
-          left_q.chroma_ac[1] <= {cur.chroma_ac[1][3], cur.chroma_ac[1][1]};
-          wr_flags_q <= bottom;
-          wr_col_q <= unit_q.mb_x;
+          left_flags_q.luma <= {
+            cur_flags.luma[15], cur_flags.luma[13], cur_flags.luma[7], cur_flags.luma[5]
+          };
+          left_flags_q.dc <= cur_flags.dc;
+          left_flags_q.chroma_dc <= cur_flags.chroma_dc;
+          left_flags_q.chroma_ac[0] <= {cur_flags.chroma_ac[0][3], cur_flags.chroma_ac[0][1]};
+          left_flags_q.chroma_ac[1] <= {cur_flags.chroma_ac[1][3], cur_flags.chroma_ac[1][1]};
+          write_flags_q <= bottom_flags;
+          write_col_q <= unit_q.mb_x;
           state_q <= MbWrite;
         end else begin
           state_q <= unit_i.above_avail ? MbRead : MbReady;
         end
         read_next_q <= unit_i.above_avail;
         unit_q <= unit_i;
-        raw_q <= '0;
+        flags_q <= '0;
         mb_valid_q <= 1'b1;
       end
 
@@ -211,7 +216,7 @@ module slp_avc_cbf
             state_q <= MbReady;
           end
           if (nbr_rsp_valid_i) begin
-            above_q <= nbr_rsp_i;
+            above_flags_q <= nbr_rsp_i;
           end
         end
         default: begin
@@ -220,10 +225,10 @@ module slp_avc_cbf
 
       if (store_i) begin
         case (cat_i)
-          3'd0: raw_q.dc <= store_cbf_i;
-          3'd3: raw_q.chroma_dc[plane] <= store_cbf_i;
-          3'd4: raw_q.chroma_ac[plane][blk_idx_i[1:0]] <= store_cbf_i;
-          default: raw_q.luma[blk_idx_i] <= store_cbf_i;
+          3'd0: flags_q.dc <= store_cbf_i;
+          3'd3: flags_q.chroma_dc[plane] <= store_cbf_i;
+          3'd4: flags_q.chroma_ac[plane][blk_idx_i[1:0]] <= store_cbf_i;
+          default: flags_q.luma[blk_idx_i] <= store_cbf_i;
         endcase
       end
     end
@@ -233,8 +238,8 @@ module slp_avc_cbf
     nbr_req_o = '0;
     nbr_req_o.wr = (state_q == MbWrite);
     nbr_req_o.rd = (state_q == MbRead);
-    nbr_req_o.col = (state_q == MbWrite) ? wr_col_q : unit_q.mb_x;
-    nbr_req_o.flags = wr_flags_q;
+    nbr_req_o.col = (state_q == MbWrite) ? write_col_q : unit_q.mb_x;
+    nbr_req_o.flags = write_flags_q;
   end
 
   assign ready_o = (state_q == MbReady) && !drop_q;

@@ -45,54 +45,54 @@ module slp_avc_dec
     OutLow,
     OutHigh,
     OutHeader
-  } out_state_e;
+  } rec_state_e;
 
   // block and issue state
-  slp_avc_walk_e st_q;
-  slp_avc_walk_e st_e;
-  slp_avc_walk_e st_d;
-  slp_resid_t blk_q;
+  slp_avc_walk_e state_q;
+  slp_avc_walk_e issue_state;
+  slp_avc_walk_e state_d;
+  slp_resid_t block_q;
   logic field_q;
   idx_t last_idx_q;
   idx_t pos_q;
   idx_t pos_d;
-  logic [15:0] map_q;
-  idx_t lvl_q;
-  idx_t lvl_d;
-  logic ended_q;
-  idx_t end_src_q;
-  logic [2:0] grp_q;
-  logic [2:0] grp_e;
-  logic [2:0] grp_d;
-  logic [4:0] left_q;
-  logic [4:0] left_e;
-  logic [4:0] left_d;
+  logic [15:0] sig_map_q;
+  idx_t level_idx_q;
+  idx_t level_idx_d;
+  logic map_ended_q;
+  idx_t map_end_idx_q;
+  logic [2:0] group_q;
+  logic [2:0] issue_group;
+  logic [2:0] group_d;
+  logic [4:0] suffix_left_q;
+  logic [4:0] issue_suffix_left;
+  logic [4:0] suffix_left_d;
   logic [CtxW-1:0] sig_base_q;
   logic [CtxW-1:0] last_base_q;
   logic [CtxW-1:0] abs_base_q;
   logic [CtxW-1:0] prefix_ctx_q;
-  logic odd_q;
-  logic odd_e;
-  logic odd_d;
-  logic hold_q;
+  logic prefix_odd_q;
+  logic issue_prefix_odd;
+  logic prefix_odd_d;
+  logic req_held_q;
   logic halt_q;
 
   // result state
   logic cbf_q;
-  logic [3:0] pfx_q;
-  logic pfx_ended_q;
-  logic [3:0] k_q;
-  logic un_ended_q;
-  logic [14:0] suf_q;
-  logic [2:0] eq1_q;
-  logic [2:0] gt1_q;
+  logic [3:0] prefix_q;
+  logic prefix_ended_q;
+  logic [3:0] suffix_k_q;
+  logic unary_ended_q;
+  logic [14:0] suffix_q;
+  logic [2:0] eq1_count_q;
+  logic [2:0] gt1_count_q;
   logic [15:0][CoefW-1:0] coef_q;
   slp_err_ev_t err_q;
 
   // record output
-  out_state_e out_q;
-  logic [15:0][CoefW-1:0] out_coef_q;
-  slp_rec_hdr_t out_hdr_q;
+  rec_state_e rec_state_q;
+  logic [15:0][CoefW-1:0] rec_coef_q;
+  slp_rec_hdr_t rec_hdr_q;
 
   // descriptors
   logic desc_push;
@@ -106,7 +106,7 @@ module slp_avc_dec
   slp_avc_desc_t desc_head_q;
   logic [DescCountW-1:0] desc_count_q;
   logic [DescCountW-1:0] desc_count_d;
-  logic desc_few_q;
+  logic desc_at_most_one_q;
   logic desc_two_q;
   logic body_push;
   logic body_room;
@@ -116,19 +116,19 @@ module slp_avc_dec
 
   logic take_block;
   logic accept;
-  logic res_take;
-  logic sig_res;
-  logic pfx_res;
-  logic sig_ends;
+  logic result_take;
+  logic sig_result;
+  logic prefix_result;
+  logic map_ends;
   logic anchor_known;
   logic anchor_ended;
   logic cbf_zero;
-  logic pfx_end;
-  logic [3:0] pfx_total;
-  logic un_end;
-  logic [3:0] un_k;
-  logic [4:0] un_left;
-  logic pfx_full;
+  logic prefix_end;
+  logic [3:0] prefix_total;
+  logic unary_end;
+  logic [3:0] suffix_k_next;
+  logic [4:0] suffix_left_next;
+  logic prefix_full;
   logic err_now;
   slp_err_e err_code;
   logic done;
@@ -136,14 +136,14 @@ module slp_avc_dec
   logic cbf_ready;
   logic cbf_idle;
   logic store_cbf;
-  logic [15:0] rest;
+  logic [15:0] levels_left;
   logic [2:0] group_bins;
   logic [2:0] gt1_cap;
   logic [2:0] eq1_inc;
   logic unused_inputs;
-  logic fin_valid;
-  logic [14:0] fin_suffix;
-  logic [CoefW-1:0] fin_level;
+  logic level_done;
+  logic [14:0] suffix_next;
+  logic [CoefW-1:0] level_value;
 
   // coded_block_flag contexts and units
   slp_avc_cbf u_cbf (
@@ -154,15 +154,15 @@ module slp_avc_dec
       .unit_i          (unit_i),
       .unit_valid_i    (unit_valid_i),
       .unit_ready_o    (unit_ready_o),
-      .between_blocks_i(st_q == WalkIdle && !halt_q),
+      .between_blocks_i(state_q == WalkIdle && !halt_q),
       .nbr_req_o       (nbr_req_o),
       .nbr_ready_i     (nbr_ready_i),
       .nbr_rsp_valid_i (nbr_rsp_valid_i),
       .nbr_rsp_i       (nbr_rsp_i),
-      .cat_i           (blk_q.cat),
-      .blk_idx_i       (blk_q.blk_idx),
-      .c_idx_i         (blk_q.c_idx),
-      .inc_o           (cbf_inc),
+      .cat_i           (block_q.cat),
+      .blk_idx_i       (block_q.blk_idx),
+      .c_idx_i         (block_q.c_idx),
+      .ctx_inc_o       (cbf_inc),
       .store_i         (store_cbf),
       .store_cbf_i     (bin_res_i.value[0]),
       .ready_o         (cbf_ready),
@@ -171,29 +171,30 @@ module slp_avc_dec
 
   // results
 
-  assign res_take = bin_res_valid_i && desc_valid && !halt_q && !abort_i;
+  assign result_take = bin_res_valid_i && desc_valid && !halt_q && !abort_i;
 
   // a significance request that follows the end of the map carried the first prefix bin
-  assign sig_res = res_take && desc_head.kind == DescSig && !ended_q;
-  assign pfx_res = res_take && !bin_res_i.dropped &&
-      (desc_head.kind == DescPrefix || (desc_head.kind == DescSig && ended_q));
-  assign sig_ends = sig_res && !bin_res_i.dropped &&
+  assign sig_result = result_take && desc_head.kind == DescSig && !map_ended_q;
+  assign prefix_result = result_take && !bin_res_i.dropped &&
+      (desc_head.kind == DescPrefix || (desc_head.kind == DescSig && map_ended_q));
+  assign map_ends = sig_result && !bin_res_i.dropped &&
       ((bin_res_i.count == 3'd2 && bin_res_i.value[1]) || desc_head.slot + 4'd1 == last_idx_q);
 
   // the full prefix is found from the registered count, to keep the adder off the request path
   always_comb begin
-    logic two;
+    logic two_bins;
     logic last_bin;
-    logic [2:0] ones;
-    two = (bin_res_i.count == 3'd2);
-    last_bin = two ? bin_res_i.value[1] : bin_res_i.value[0];
-    ones[2] = two && bin_res_i.value[1];
-    ones[1] = bin_res_i.value[0] && !ones[2];
-    ones[0] = !bin_res_i.value[0];
-    pfx_total = pfx_q + 4'(bin_res_i.value[0]) + 4'(ones[2]);
-    pfx_full = (pfx_q == 4'(AvcPrefixMax - 2) && ones[2]) ||
-        (pfx_q == 4'(AvcPrefixMax - 1) && ones[1]) || (pfx_q == 4'(AvcPrefixMax) && ones[0]);
-    pfx_end = pfx_res && (!last_bin || pfx_full);
+    logic [2:0] ones_onehot;
+    two_bins = (bin_res_i.count == 3'd2);
+    last_bin = two_bins ? bin_res_i.value[1] : bin_res_i.value[0];
+    ones_onehot[2] = two_bins && bin_res_i.value[1];
+    ones_onehot[1] = bin_res_i.value[0] && !ones_onehot[2];
+    ones_onehot[0] = !bin_res_i.value[0];
+    prefix_total = prefix_q + 4'(bin_res_i.value[0]) + 4'(ones_onehot[2]);
+    prefix_full = (prefix_q == 4'(AvcPrefixMax - 2) && ones_onehot[2]) ||
+        (prefix_q == 4'(AvcPrefixMax - 1) && ones_onehot[1]) ||
+        (prefix_q == 4'(AvcPrefixMax) && ones_onehot[0]);
+    prefix_end = prefix_result && (!last_bin || prefix_full);
   end
 
   // a unary group commits up to and including its first 0
@@ -202,12 +203,12 @@ module slp_avc_dec
     logic ended;
     count = bin_res_i.count;
     ended = (count != 3'd0) && !bin_res_i.value[4'(count)-4'd1];
-    un_k = k_q + 4'(ended ? count - 3'd1 : count);
-    un_left = 5'(k_q) + 5'(count);
-    un_end = res_take && desc_head.kind == DescUnary && !bin_res_i.dropped && ended;
+    suffix_k_next = suffix_k_q + 4'(ended ? count - 3'd1 : count);
+    suffix_left_next = 5'(suffix_k_q) + 5'(count);
+    unary_end = result_take && desc_head.kind == DescUnary && !bin_res_i.dropped && ended;
   end
 
-  assign store_cbf = res_take && desc_head.kind == DescCbf;
+  assign store_cbf = result_take && desc_head.kind == DescCbf;
 
   // coefficient completion at its sign
   always_comb begin
@@ -216,12 +217,12 @@ module slp_avc_dec
     logic finish;
     logic [MagW-1:0] magnitude;
 
-    suffix = suf_q;
+    suffix = suffix_q;
     sign = bin_res_i.value[0];
     finish = 1'b0;
     err_now = 1'b0;
     err_code = ErrNone;
-    if (res_take && !bin_res_i.dropped && st_q != WalkFail) begin
+    if (result_take && !bin_res_i.dropped && state_q != WalkFail) begin
       if (desc_head.kind == DescSuffix) begin
         for (int j = 0; j < 4; j++) begin
           if (j < int'(desc_head.width)) begin
@@ -235,82 +236,82 @@ module slp_avc_dec
         finish = desc_head.sign;
       end else if (desc_head.kind == DescSign) begin
         finish = 1'b1;
-      end else if (desc_head.kind == DescUnary && !un_end && desc_head.group == 2'd3) begin
+      end else if (desc_head.kind == DescUnary && !unary_end && desc_head.group == 2'd3) begin
         err_now  = 1'b1;
         err_code = ErrEgkPrefix;
       end
     end
-    if (pfx_q == 4'(AvcPrefixMax)) begin
-      magnitude = MagW'(AvcPrefixMax) + MagW'((1 << k_q) - 1) + MagW'(suffix) + MagW'(1);
+    if (prefix_q == 4'(AvcPrefixMax)) begin
+      magnitude = MagW'(AvcPrefixMax) + MagW'((1 << suffix_k_q) - 1) + MagW'(suffix) + MagW'(1);
     end else begin
-      magnitude = MagW'(pfx_q) + MagW'(1);
+      magnitude = MagW'(prefix_q) + MagW'(1);
     end
     if (finish && (magnitude > MagW'(32768) || (magnitude == MagW'(32768) && !sign))) begin
       err_now  = 1'b1;
       err_code = ErrLevelRange;
     end
-    fin_valid  = finish;
-    fin_suffix = suffix;
-    fin_level  = sign ? CoefW'(-magnitude) : CoefW'(magnitude);
+    level_done  = finish;
+    suffix_next = suffix;
+    level_value = sign ? CoefW'(-magnitude) : CoefW'(magnitude);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cbf_q <= 1'b0;
-      pfx_q <= '0;
-      pfx_ended_q <= 1'b0;
-      k_q <= '0;
-      un_ended_q <= 1'b0;
-      suf_q <= '0;
-      eq1_q <= '0;
-      gt1_q <= '0;
+      prefix_q <= '0;
+      prefix_ended_q <= 1'b0;
+      suffix_k_q <= '0;
+      unary_ended_q <= 1'b0;
+      suffix_q <= '0;
+      eq1_count_q <= '0;
+      gt1_count_q <= '0;
       coef_q <= '0;
       err_q <= '0;
     end else begin
       err_q <= '{valid: err_now && !abort_i, code: err_code};
       if (job_start_i || take_block) begin
         cbf_q <= 1'b0;
-        pfx_q <= '0;
-        pfx_ended_q <= 1'b0;
-        k_q <= '0;
-        un_ended_q <= 1'b0;
-        suf_q <= '0;
-        eq1_q <= '0;
-        gt1_q <= '0;
+        prefix_q <= '0;
+        prefix_ended_q <= 1'b0;
+        suffix_k_q <= '0;
+        unary_ended_q <= 1'b0;
+        suffix_q <= '0;
+        eq1_count_q <= '0;
+        gt1_count_q <= '0;
         coef_q <= '0;
       end else begin
-        if (accept && st_e == WalkPrefix0) begin
-          pfx_ended_q <= 1'b0;
-          un_ended_q  <= 1'b0;
+        if (accept && issue_state == WalkPrefix0) begin
+          prefix_ended_q <= 1'b0;
+          unary_ended_q  <= 1'b0;
         end
         if (store_cbf) begin
           cbf_q <= bin_res_i.value[0];
         end
-        if (pfx_res) begin
-          pfx_q <= pfx_total;
+        if (prefix_result) begin
+          prefix_q <= prefix_total;
         end
-        if (pfx_end) begin
-          pfx_ended_q <= 1'b1;
-          if (pfx_total == 4'd0) begin
-            eq1_q <= (eq1_q == 3'd4) ? eq1_q : eq1_q + 3'd1;
+        if (prefix_end) begin
+          prefix_ended_q <= 1'b1;
+          if (prefix_total == 4'd0) begin
+            eq1_count_q <= (eq1_count_q == 3'd4) ? eq1_count_q : eq1_count_q + 3'd1;
           end else begin
-            gt1_q <= (gt1_q == 3'd4) ? gt1_q : gt1_q + 3'd1;
+            gt1_count_q <= (gt1_count_q == 3'd4) ? gt1_count_q : gt1_count_q + 3'd1;
           end
         end
-        if (res_take && desc_head.kind == DescUnary && !bin_res_i.dropped) begin
-          k_q <= un_k;
+        if (result_take && desc_head.kind == DescUnary && !bin_res_i.dropped) begin
+          suffix_k_q <= suffix_k_next;
         end
-        if (un_end) begin
-          un_ended_q <= 1'b1;
+        if (unary_end) begin
+          unary_ended_q <= 1'b1;
         end
-        if (res_take && desc_head.kind == DescSuffix) begin
-          suf_q <= fin_suffix;
+        if (result_take && desc_head.kind == DescSuffix) begin
+          suffix_q <= suffix_next;
         end
-        if (fin_valid) begin
-          coef_q[desc_head.slot] <= fin_level;
-          pfx_q <= '0;
-          k_q <= '0;
-          suf_q <= '0;
+        if (level_done) begin
+          coef_q[desc_head.slot] <= level_value;
+          prefix_q <= '0;
+          suffix_k_q <= '0;
+          suffix_q <= '0;
         end
         if (done) begin
           coef_q <= '0;
@@ -321,69 +322,70 @@ module slp_avc_dec
 
   // issue
 
-  assign rest = map_q & ((16'd1 << lvl_q) - 16'd1);
+  assign levels_left = sig_map_q & ((16'd1 << level_idx_q) - 16'd1);
 
   // numDecodAbsLevelEq1 and numDecodAbsLevelGt1 as the prefix contexts see them
-  assign eq1_inc = (gt1_q != 3'd0) ? 3'd0 : (eq1_q >= 3'd3) ? 3'd4 : eq1_q + 3'd1;
+  assign eq1_inc = (gt1_count_q != 3'd0) ? 3'd0 : (eq1_count_q >= 3'd3) ? 3'd4 : eq1_count_q + 3'd1;
 
   always_comb begin
     logic [2:0] limit;
-    limit   = (blk_q.cat == 3'd3) ? 3'd3 : 3'd4;
-    gt1_cap = (gt1_q > limit) ? limit : gt1_q;
+    limit   = (block_q.cat == 3'd3) ? 3'd3 : 3'd4;
+    gt1_cap = (gt1_count_q > limit) ? limit : gt1_count_q;
   end
 
   // The request for list index pos_q is sent once the result two requests back is in
   // (the flag for pos_q 1). Only the previous request may then be in flight.
-  assign anchor_known = desc_few_q || (desc_two_q && res_take);
+  assign anchor_known = desc_at_most_one_q || (desc_two_q && result_take);
   assign cbf_zero = (pos_q == 4'd1) && (store_cbf ? !bin_res_i.value[0] : !cbf_q);
 
   always_comb begin
     idx_t source;
-    source = sig_ends ? desc_head.slot : end_src_q;
-    anchor_ended = (ended_q || sig_ends) && (source == pos_q - 4'd2);
+    source = map_ends ? desc_head.slot : map_end_idx_q;
+    anchor_ended = (map_ended_q || map_ends) && (source == pos_q - 4'd2);
   end
 
   // decisions that wait for a result take it in the cycle it arrives
   always_comb begin
-    st_e   = st_q;
-    grp_e  = grp_q;
-    left_e = left_q;
-    odd_e  = odd_q;
-    unique case (st_q)
+    issue_state = state_q;
+    issue_group = group_q;
+    issue_suffix_left = suffix_left_q;
+    issue_prefix_odd = prefix_odd_q;
+    unique case (state_q)
       WalkSig: begin
         if (anchor_known) begin
           if (cbf_zero) begin
-            st_e = WalkDone;
+            issue_state = WalkDone;
           end else if (anchor_ended) begin
-            st_e  = WalkPrefix;
-            grp_e = 3'd1;
-            odd_e = 1'b1;
+            issue_state = WalkPrefix;
+            issue_group = 3'd1;
+            issue_prefix_odd = 1'b1;
           end else if (pos_q == last_idx_q) begin
-            st_e = WalkPrefix0;
+            issue_state = WalkPrefix0;
           end
         end
       end
       WalkPrefix: begin
         // a group on offer is kept until taken, then the end is followed
-        if (hold_q) begin
-        end else if (pfx_ended_q) begin
-          st_e  = (pfx_q == 4'(AvcPrefixMax)) ? WalkUnary : WalkSign;
-          grp_e = '0;
-        end else if (pfx_end) begin
-          st_e  = pfx_full ? WalkUnary : WalkSign;
-          grp_e = '0;
+        if (req_held_q) begin
+        end else if (prefix_ended_q) begin
+          issue_state = (prefix_q == 4'(AvcPrefixMax)) ? WalkUnary : WalkSign;
+          issue_group = '0;
+        end else if (prefix_end) begin
+          issue_state = prefix_full ? WalkUnary : WalkSign;
+          issue_group = '0;
         end
       end
       WalkUnary: begin
-        if (hold_q) begin
-        end else if ((pfx_ended_q && pfx_q != 4'(AvcPrefixMax)) || (pfx_end && !pfx_full)) begin
-          st_e = WalkSign;
-        end else if (un_ended_q) begin
-          st_e   = WalkSuffix;
-          left_e = 5'(k_q) + 5'd1;
-        end else if (un_end) begin
-          st_e   = WalkSuffix;
-          left_e = un_left;
+        if (req_held_q) begin
+        end else if ((prefix_ended_q && prefix_q != 4'(AvcPrefixMax)) ||
+                     (prefix_end && !prefix_full)) begin
+          issue_state = WalkSign;
+        end else if (unary_ended_q) begin
+          issue_state = WalkSuffix;
+          issue_suffix_left = 5'(suffix_k_q) + 5'd1;
+        end else if (unary_end) begin
+          issue_state = WalkSuffix;
+          issue_suffix_left = suffix_left_next;
         end
       end
       default: begin
@@ -391,7 +393,7 @@ module slp_avc_dec
     endcase
     // an error stops the walk from the next cycle, which keeps the level check off the request path
     if (err_q.valid) begin
-      st_e = WalkFail;
+      issue_state = WalkFail;
     end
   end
 
@@ -402,14 +404,14 @@ module slp_avc_dec
   ) u_req (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .st_i           (st_e),
-      .grp_i          (grp_e),
-      .left_i         (left_e),
-      .odd_i          (odd_e),
-      .cat_i          (blk_q.cat),
+      .state_i        (issue_state),
+      .group_i        (issue_group),
+      .suffix_left_i  (issue_suffix_left),
+      .prefix_odd_i   (issue_prefix_odd),
+      .cat_i          (block_q.cat),
       .field_i        (field_q),
       .pos_i          (pos_q),
-      .lvl_i          (lvl_q),
+      .level_idx_i    (level_idx_q),
       .sig_base_i     (sig_base_q),
       .last_base_i    (last_base_q),
       .abs_base_i     (abs_base_q),
@@ -432,97 +434,97 @@ module slp_avc_dec
 
   // next state
   always_comb begin
-    st_d   = st_e;
-    pos_d  = pos_q;
-    lvl_d  = lvl_q;
-    grp_d  = grp_e;
-    left_d = left_e;
-    odd_d  = odd_e;
+    state_d = issue_state;
+    pos_d = pos_q;
+    level_idx_d = level_idx_q;
+    group_d = issue_group;
+    suffix_left_d = issue_suffix_left;
+    prefix_odd_d = issue_prefix_odd;
     if (accept) begin
-      unique case (st_e)
-        WalkCbf:   st_d = WalkSig0;
+      unique case (issue_state)
+        WalkCbf:   state_d = WalkSig0;
         WalkSig0: begin
-          st_d  = WalkSig;
-          pos_d = pos_q + 4'd1;
+          state_d = WalkSig;
+          pos_d   = pos_q + 4'd1;
         end
         WalkSig:   pos_d = pos_q + 4'd1;
         WalkPrefix0: begin
-          st_d  = WalkPrefix;
-          grp_d = 3'd1;
-          odd_d = 1'b0;
+          state_d = WalkPrefix;
+          group_d = 3'd1;
+          prefix_odd_d = 1'b0;
         end
         // the EG0 prefix goes on from the last group, dropped when the level ended sooner
         WalkPrefix: begin
-          grp_d = grp_e + 3'd1;
-          if (grp_e == 3'(PrefixGroups) - 3'(!odd_e)) begin
-            st_d  = WalkUnary;
-            grp_d = '0;
+          group_d = issue_group + 3'd1;
+          if (issue_group == 3'(PrefixGroups) - 3'(!issue_prefix_odd)) begin
+            state_d = WalkUnary;
+            group_d = '0;
           end
         end
-        WalkUnary: grp_d = grp_e + 3'd1;
+        WalkUnary: group_d = issue_group + 3'd1;
         WalkSuffix: begin
-          left_d = left_e - 5'(group_bins);
+          suffix_left_d = issue_suffix_left - 5'(group_bins);
         end
         default: begin
         end
       endcase
-      if (st_e == WalkSign || (st_e == WalkSuffix && left_e <= 5'd4)) begin
-        if (rest != '0) begin
-          lvl_d = top_bit(rest);
-          st_d  = WalkPrefix0;
+      if (issue_state == WalkSign || (issue_state == WalkSuffix && issue_suffix_left <= 5'd4)) begin
+        if (levels_left != '0) begin
+          level_idx_d = top_bit(levels_left);
+          state_d = WalkPrefix0;
         end else begin
-          st_d = WalkDone;
+          state_d = WalkDone;
         end
       end
     end
     if (done) begin
-      st_d = WalkIdle;
+      state_d = WalkIdle;
     end
   end
 
-  assign done = (st_q == WalkDone) && (desc_count == '0) && (out_q == OutIdle) && !halt_q &&
-      !abort_i && !err_q.valid;
+  assign done = (state_q == WalkDone) && (desc_count == '0) && (rec_state_q == OutIdle) &&
+      !halt_q && !abort_i && !err_q.valid;
   assign take_block = resid_valid_i && resid_ready_o;
-  assign resid_ready_o = (st_q == WalkIdle || done) && cbf_ready && !halt_q && !abort_i;
+  assign resid_ready_o = (state_q == WalkIdle || done) && cbf_ready && !halt_q && !abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      st_q <= WalkIdle;
-      blk_q <= '0;
+      state_q <= WalkIdle;
+      block_q <= '0;
       field_q <= 1'b0;
       last_idx_q <= '0;
       pos_q <= '0;
-      map_q <= '0;
-      lvl_q <= '0;
-      grp_q <= '0;
-      left_q <= '0;
+      sig_map_q <= '0;
+      level_idx_q <= '0;
+      group_q <= '0;
+      suffix_left_q <= '0;
       sig_base_q <= '0;
       last_base_q <= '0;
       abs_base_q <= '0;
       prefix_ctx_q <= '0;
-      ended_q <= 1'b0;
-      end_src_q <= '0;
-      odd_q <= 1'b0;
-      hold_q <= 1'b0;
+      map_ended_q <= 1'b0;
+      map_end_idx_q <= '0;
+      prefix_odd_q <= 1'b0;
+      req_held_q <= 1'b0;
       halt_q <= 1'b0;
     end else if (job_start_i) begin
-      st_q   <= WalkIdle;
-      hold_q <= 1'b0;
+      state_q <= WalkIdle;
+      req_held_q <= 1'b0;
       halt_q <= 1'b0;
     end else if (abort_i || halt_q) begin
-      st_q   <= WalkIdle;
-      hold_q <= 1'b0;
+      state_q <= WalkIdle;
+      req_held_q <= 1'b0;
       halt_q <= 1'b1;
     end else if (take_block) begin
-      st_q <= WalkCbf;
-      blk_q <= resid_i;
+      state_q <= WalkCbf;
+      block_q <= resid_i;
       field_q <= job_cfg_i.field_pic;
       last_idx_q <= last_index(resid_i.cat);
       pos_q <= '0;
-      map_q <= '0;
-      lvl_q <= '0;
-      grp_q <= '0;
-      left_q <= '0;
+      sig_map_q <= '0;
+      level_idx_q <= '0;
+      group_q <= '0;
+      suffix_left_q <= '0;
       sig_base_q <= CtxW'(job_cfg_i.field_pic ? AvcSigFieldOffset : AvcSigFrameOffset) + sig_offset(
           resid_i.cat
       );
@@ -532,39 +534,39 @@ module slp_avc_dec
       );
       abs_base_q <= CtxW'(AvcAbsOffset) + abs_offset(resid_i.cat);
       prefix_ctx_q <= CtxW'(AvcAbsOffset) + abs_offset(resid_i.cat) + CtxW'(5);
-      ended_q <= 1'b0;
-      end_src_q <= '0;
-      odd_q <= 1'b0;
-      hold_q <= 1'b0;
+      map_ended_q <= 1'b0;
+      map_end_idx_q <= '0;
+      prefix_odd_q <= 1'b0;
+      req_held_q <= 1'b0;
     end else begin
       // prefix bins 1 to 13 keep the context of their coefficient's first group
-      if (accept && st_e == WalkPrefix0) begin
+      if (accept && issue_state == WalkPrefix0) begin
         prefix_ctx_q <= bin_req_o.ctx_b[1];
       end
 
       // significance results, in list order
-      if (sig_res && !bin_res_i.dropped) begin
-        map_q[desc_head.slot] <= (bin_res_i.count == 3'd2);
+      if (sig_result && !bin_res_i.dropped) begin
+        sig_map_q[desc_head.slot] <= (bin_res_i.count == 3'd2);
       end
-      if (sig_ends) begin
-        ended_q   <= 1'b1;
-        end_src_q <= desc_head.slot;
+      if (map_ends) begin
+        map_ended_q   <= 1'b1;
+        map_end_idx_q <= desc_head.slot;
         if (bin_res_i.count == 3'd2 && bin_res_i.value[1]) begin
-          lvl_q <= desc_head.slot;
+          level_idx_q <= desc_head.slot;
         end else begin
-          map_q[last_idx_q] <= 1'b1;
-          lvl_q <= last_idx_q;
+          sig_map_q[last_idx_q] <= 1'b1;
+          level_idx_q <= last_idx_q;
         end
       end else begin
-        lvl_q <= lvl_d;
+        level_idx_q <= level_idx_d;
       end
 
-      st_q   <= st_d;
-      pos_q  <= pos_d;
-      grp_q  <= grp_d;
-      left_q <= left_d;
-      odd_q  <= odd_d;
-      hold_q <= bin_req_valid_o && !bin_req_ready_i;
+      state_q <= state_d;
+      pos_q <= pos_d;
+      group_q <= group_d;
+      suffix_left_q <= suffix_left_d;
+      prefix_odd_q <= prefix_odd_d;
+      req_held_q <= bin_req_valid_o && !bin_req_ready_i;
     end
   end
 
@@ -577,26 +579,26 @@ module slp_avc_dec
   assign desc_head = desc_head_q;
   assign desc_count = desc_count_q;
   assign desc_room = (desc_count_q != DescCountW'(DescDepth));
-  assign body_push = desc_push && desc_valid_q && !(res_take && !body_valid);
-  assign desc_count_d = desc_count_q + DescCountW'(desc_push) - DescCountW'(res_take);
+  assign body_push = desc_push && desc_valid_q && !(result_take && !body_valid);
+  assign desc_count_d = desc_count_q + DescCountW'(desc_push) - DescCountW'(result_take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_valid_q <= 1'b0;
-      desc_head_q  <= '0;
+      desc_head_q <= '0;
       desc_count_q <= '0;
-      desc_few_q   <= 1'b1;
-      desc_two_q   <= 1'b0;
+      desc_at_most_one_q <= 1'b1;
+      desc_two_q <= 1'b0;
     end else if (desc_clear) begin
       desc_valid_q <= 1'b0;
       desc_count_q <= '0;
-      desc_few_q   <= 1'b1;
-      desc_two_q   <= 1'b0;
+      desc_at_most_one_q <= 1'b1;
+      desc_two_q <= 1'b0;
     end else begin
       desc_count_q <= desc_count_d;
-      desc_few_q   <= (desc_count_d <= DescCountW'(1));
-      desc_two_q   <= (desc_count_d == DescCountW'(2));
-      if (res_take || !desc_valid_q) begin
+      desc_at_most_one_q <= (desc_count_d <= DescCountW'(1));
+      desc_two_q <= (desc_count_d == DescCountW'(2));
+      if (result_take || !desc_valid_q) begin
         desc_valid_q <= body_valid || desc_push;
         desc_head_q  <= body_valid ? body_head : desc_in;
       end
@@ -615,7 +617,7 @@ module slp_avc_dec
       .push_ready_o(body_room),
       .push_data_i (desc_in),
       .pop_valid_o (body_valid),
-      .pop_ready_i (res_take && body_valid),
+      .pop_ready_i (result_take && body_valid),
       .pop_data_o  (body_head),
       .count_o     (body_count)
   );
@@ -624,29 +626,29 @@ module slp_avc_dec
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_q <= OutIdle;
-      out_coef_q <= '0;
-      out_hdr_q <= '0;
+      rec_state_q <= OutIdle;
+      rec_coef_q  <= '0;
+      rec_hdr_q   <= '0;
     end else if (job_start_i || abort_i || halt_q) begin
-      out_q <= OutIdle;
+      rec_state_q <= OutIdle;
     end else if (done) begin
-      out_q <= cbf_q ? OutLow : OutHeader;
-      out_coef_q <= coef_q;
-      out_hdr_q <= '0;
-      out_hdr_q.magic <= RecordMagic;
-      out_hdr_q.standard <= 1'b0;
-      out_hdr_q.cbf <= cbf_q;
-      out_hdr_q.size_or_cat <= blk_q.cat;
-      out_hdr_q.blk_idx <= blk_q.blk_idx;
-      out_hdr_q.c_idx <= blk_q.c_idx;
-      out_hdr_q.sb_count <= SbCountW'(cbf_q);
-      out_hdr_q.blk_tag <= blk_q.blk_tag;
-      out_hdr_q.bitmap <= 64'(cbf_q);
+      rec_state_q <= cbf_q ? OutLow : OutHeader;
+      rec_coef_q <= coef_q;
+      rec_hdr_q <= '0;
+      rec_hdr_q.magic <= RecordMagic;
+      rec_hdr_q.standard <= 1'b0;
+      rec_hdr_q.cbf <= cbf_q;
+      rec_hdr_q.size_or_cat <= block_q.cat;
+      rec_hdr_q.blk_idx <= block_q.blk_idx;
+      rec_hdr_q.c_idx <= block_q.c_idx;
+      rec_hdr_q.sb_count <= SbCountW'(cbf_q);
+      rec_hdr_q.blk_tag <= block_q.blk_tag;
+      rec_hdr_q.bitmap <= 64'(cbf_q);
     end else if (rec_ready_i) begin
-      unique case (out_q)
-        OutLow: out_q <= OutHigh;
-        OutHigh: out_q <= OutHeader;
-        OutHeader: out_q <= OutIdle;
+      unique case (rec_state_q)
+        OutLow: rec_state_q <= OutHigh;
+        OutHigh: rec_state_q <= OutHeader;
+        OutHeader: rec_state_q <= OutIdle;
         default: begin
         end
       endcase
@@ -654,23 +656,24 @@ module slp_avc_dec
   end
 
   always_comb begin
-    rec_o.hdr = (out_q == OutHeader);
-    unique case (out_q)
-      OutLow:  rec_o.data = out_coef_q[7:0];
-      OutHigh: rec_o.data = out_coef_q[15:8];
-      default: rec_o.data = out_hdr_q;
+    rec_o.hdr = (rec_state_q == OutHeader);
+    unique case (rec_state_q)
+      OutLow:  rec_o.data = rec_coef_q[7:0];
+      OutHigh: rec_o.data = rec_coef_q[15:8];
+      default: rec_o.data = rec_hdr_q;
     endcase
   end
 
-  assign rec_valid_o = (out_q != OutIdle);
+  assign rec_valid_o = (rec_state_q != OutIdle);
 
-  assign unused_inputs = ^{job_cfg_i, blk_q.log2_size, blk_q.scan_idx, blk_q.tq_bypass};
+  assign unused_inputs = ^{job_cfg_i, block_q.log2_size, block_q.scan_idx, block_q.tq_bypass};
 
   assign done_valid_o = done;
   assign done_cbf_o = cbf_q;
   assign done_sb_count_o = SbCountW'(cbf_q);
   assign err_o = err_q;
-  assign idle_o = (st_q == WalkIdle) && (desc_count == '0) && (out_q == OutIdle) && cbf_idle;
+  assign idle_o = (state_q == WalkIdle) && (desc_count == '0) && (rec_state_q == OutIdle) &&
+      cbf_idle;
 
   // checks
   `SLP_ASSERT(rec_hold, rec_valid_o && !rec_ready_i && !abort_i |=> rec_valid_o || abort_i)
@@ -682,15 +685,15 @@ module slp_avc_dec
                           (bin_req_o) || abort_i || halt_q || err_now || err_q.valid)
   `SLP_ASSERT(
       unary_after_full_prefix,
-      res_take && desc_head.kind == DescUnary && !bin_res_i.dropped |-> pfx_q == 4'(AvcPrefixMax))
-  `SLP_ASSERT(one_map_end, sig_ends |-> !ended_q)
-  `SLP_ASSERT(map_in_list, sig_res |-> desc_head.slot < last_idx_q)
+      result_take && desc_head.kind == DescUnary && !bin_res_i.dropped |-> prefix_q == 4'(AvcPrefixMax))
+  `SLP_ASSERT(one_map_end, map_ends |-> !map_ended_q)
+  `SLP_ASSERT(map_in_list, sig_result |-> desc_head.slot < last_idx_q)
   `SLP_ASSERT(desc_head_first, !desc_valid_q |-> !body_valid)
   `SLP_ASSERT(desc_count_sum, desc_count_q == DescCountW'(desc_valid_q) + body_count)
   `SLP_ASSERT(desc_body_room, body_push |-> body_room)
-  `SLP_ASSERT(desc_few_count, desc_few_q == (desc_count_q <= DescCountW'(1)))
+  `SLP_ASSERT(desc_few_count, desc_at_most_one_q == (desc_count_q <= DescCountW'(1)))
   `SLP_ASSERT(desc_two_count, desc_two_q == (desc_count_q == DescCountW'(2)))
-  `SLP_ASSERT(block_in_idle, take_block |-> st_q == WalkIdle || done)
+  `SLP_ASSERT(block_in_idle, take_block |-> state_q == WalkIdle || done)
   `SLP_ASSERT_KNOWN(rec_valid_known, rec_valid_o)
 
 endmodule

@@ -7,14 +7,14 @@ module slp_avc_dec_req
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input slp_avc_walk_e st_i,
-    input logic [2:0] grp_i,
-    input logic [4:0] left_i,
-    input logic odd_i,
+    input slp_avc_walk_e state_i,
+    input logic [2:0] group_i,
+    input logic [4:0] suffix_left_i,
+    input logic prefix_odd_i,
     input logic [2:0] cat_i,
     input logic field_i,
     input idx_t pos_i,
-    input idx_t lvl_i,
+    input idx_t level_idx_i,
     input logic [CtxW-1:0] sig_base_i,
     input logic [CtxW-1:0] last_base_i,
     input logic [CtxW-1:0] abs_base_i,
@@ -39,8 +39,8 @@ module slp_avc_dec_req
   logic [CtxW-1:0] sig_ctx;
   logic [CtxW-1:0] last_ctx;
 
-  assign slot = coef_slot(cat_i, field_i, lvl_i);
-  assign group_bins = (left_i > 5'd4) ? 3'd4 : left_i[2:0];
+  assign slot = coef_slot(cat_i, field_i, level_idx_i);
+  assign group_bins = (suffix_left_i > 5'd4) ? 3'd4 : suffix_left_i[2:0];
   assign sig_ctx = sig_base_i + CtxW'(sig_inc(cat_i, pos_i));
   assign last_ctx = last_base_i + CtxW'(sig_inc(cat_i, pos_i));
 
@@ -58,7 +58,7 @@ module slp_avc_dec_req
     desc_o = '0;
     desc_o.slot = slot;
 
-    unique case (st_i)
+    unique case (state_i)
       WalkCbf: begin
         bin_req_valid_o = 1'b1;
         bin_req_o.ctx_a[0] = CtxW'(AvcCbfOffset) + cbf_offset(cat_i) + CtxW'(cbf_inc_i);
@@ -96,20 +96,20 @@ module slp_avc_dec_req
         bin_req_valid_o = 1'b1;
         bin_req_o.cond = CondOnes;
         bin_req_o.ctx_a[0] = prefix_ctx_i;
-        if (!(odd_i && grp_i == 3'(PrefixGroups))) begin
+        if (!(prefix_odd_i && group_i == 3'(PrefixGroups))) begin
           bin_req_o.next[0][1] = NextSame;
           bin_req_o.next[1][1] = NextSame;
         end
         desc_o.kind = DescPrefix;
       end
       WalkUnary: begin
-        bin_req_valid_o = (grp_i < 3'(UnaryGroups));
+        bin_req_valid_o = (group_i < 3'(UnaryGroups));
         bin_req_o.kind = BinBypass;
         bin_req_o.cond = CondOnes;
-        bin_req_o.count = (grp_i == 3'd3) ? 3'd3 : 3'd4;
+        bin_req_o.count = (group_i == 3'd3) ? 3'd3 : 3'd4;
         bin_req_o.commit = unary_commit(bin_req_o.count);
         desc_o.kind = DescUnary;
-        desc_o.group = grp_i[1:0];
+        desc_o.group = group_i[1:0];
       end
       WalkSuffix: begin
         bin_req_valid_o = 1'b1;
@@ -118,7 +118,7 @@ module slp_avc_dec_req
         bin_req_o.commit = full_commit(group_bins);
         desc_o.kind = DescSuffix;
         desc_o.width = group_bins;
-        desc_o.sign = (left_i <= 5'd4);
+        desc_o.sign = (suffix_left_i <= 5'd4);
       end
       WalkSign: begin
         bin_req_valid_o = 1'b1;

@@ -7,14 +7,14 @@ set macros [dict create]
 # behind a slash
 dict set paths slp_cabac_dec {
   decision_loop {-from {u_arith.range_q* u_arith.offset_q*} -to {u_arith.range_q* u_arith.offset_q*}}
-  two_bin_decision {-through {u_arith.u_pair/*} -to {u_arith.range_q* u_arith.offset_q* u_arith.res_q*}}
+  two_bin_decision {-through {u_arith.u_pair/*} -to {u_arith.range_q* u_arith.offset_q* u_arith.result_q*}}
   context_read {-from {u_core.u_ctx.u_active.*} -to {u_arith.u_ctx/*}}
   context_stage {-to {u_arith.u_ctx/*}}
   bypass_commit {-through {u_arith.u_bypass/*}}
 }
 dict set paths slp_arith_dec {
   decision_loop {-from {range_q* offset_q*} -to {range_q* offset_q*}}
-  two_bin_decision {-through {u_pair/*} -to {range_q* offset_q* res_q*}}
+  two_bin_decision {-through {u_pair/*} -to {range_q* offset_q* result_q*}}
   context_stage {-to {u_ctx/*}}
   bypass_commit {-through {u_bypass/*}}
 }

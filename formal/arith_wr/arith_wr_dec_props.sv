@@ -78,9 +78,9 @@ module arith_wr_dec_props
 
   // auxiliary invariant: a held group writes its second context only if it differs
   always_ff @(posedge clk_i) begin
-    if (checking && u_dut.grp_valid_q) begin
+    if (checking && u_dut.group_valid_q) begin
       for (int v = 0; v < 2; v++) begin
-        if (u_dut.u_ctx.mode_q[v] == NextIndex) begin
+        if (u_dut.u_ctx.next_mode_q[v] == NextIndex) begin
           assert (u_dut.u_ctx.b_ctx_q[v] != u_dut.u_ctx.a_ctx_q);
         end
       end

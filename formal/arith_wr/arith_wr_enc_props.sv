@@ -71,7 +71,7 @@ module arith_wr_enc_props
   // a same-context pair writes once
   always_ff @(posedge clk_i) begin
     if (checking) begin
-      cover (ctx_wr[0].valid && u_dut.grp_same);
+      cover (ctx_wr[0].valid && u_dut.group_same);
     end
   end
 

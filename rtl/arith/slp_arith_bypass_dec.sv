@@ -21,18 +21,18 @@ module slp_arith_bypass_dec
 
   // Four bins are the top four quotient bits of (offset, next four bits) / range,
   // so every multiple of the range is compared at once instead of four serial steps.
-  logic [ValueW-1:0] value;
+  logic [ValueW-1:0] dividend;
   logic [15:0][DiffW-1:0] diff;
   logic [15:0] fits;
   logic [3:0] quotient;
-  logic [3:0] mask;
+  logic [3:0] count_mask;
   logic [3:0] pattern;
   logic [4:1][RangeW-1:0] remainder;
 
-  assign value = {offset_i, bits_i};
+  assign dividend = {offset_i, bits_i};
 
   for (genvar j = 0; j < 16; j++) begin : g_multiple
-    assign diff[j] = {1'b0, value} - DiffW'(j * range_i);
+    assign diff[j] = {1'b0, dividend} - DiffW'(j * range_i);
     assign fits[j] = !diff[j][DiffW-1];
   end
 
@@ -48,17 +48,17 @@ module slp_arith_bypass_dec
   assign bins_o = {quotient[0], quotient[1], quotient[2], quotient[3]};
 
   always_comb begin
-    mask = '0;
+    count_mask = '0;
     for (int j = 0; j < 4; j++) begin
-      mask[j] = (3'(j) < count_i);
+      count_mask[j] = (3'(j) < count_i);
     end
   end
 
-  assign pattern  = bins_o & mask;
+  assign pattern  = bins_o & count_mask;
   assign commit_o = commit_i[pattern];
 
   // remainder after k bins, from the difference of the k-bin quotient
-  for (genvar k = 1; k <= 4; k++) begin : g_rem
+  for (genvar k = 1; k <= 4; k++) begin : g_remainder
     logic [3:0] index;
     assign index = quotient & ~4'((1 << (4 - k)) - 1);
     assign remainder[k] = RangeW'(diff[index] >> (4 - k));

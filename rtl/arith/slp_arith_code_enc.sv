@@ -12,17 +12,17 @@ module slp_arith_code_enc
     input  logic          [       3:0]           value_i,
     input  logic          [RangeW-1:0]           range_i,
     input  logic          [  LowW-1:0]           low_i,
-    input  logic          [       3:0][LpsW-1:0] lps_a_i,
-    input  logic                                 val_a_i,
-    input  logic          [       3:0][LpsW-1:0] lps_b_i,
-    input  logic                                 val_b_i,
+    input  logic          [       3:0][LpsW-1:0] a_lps_ranges_i,
+    input  logic                                 a_mps_i,
+    input  logic          [       3:0][LpsW-1:0] b_lps_ranges_i,
+    input  logic                                 b_mps_i,
     output logic          [RangeW-1:0]           range_o,
     output logic          [  LowW-1:0]           low_o,
-    output logic          [  SymN-1:0][     1:0] sym_a_o,
-    output logic          [       3:0]           len_a_o,
-    output logic          [  SymN-1:0][     1:0] sym_b_o,
-    output logic          [       3:0]           len_b_o,
-    output logic          [       1:0]           tail_o
+    output logic          [  SymN-1:0][     1:0] a_symbols_o,
+    output logic          [       3:0]           a_symbol_len_o,
+    output logic          [  SymN-1:0][     1:0] b_symbols_o,
+    output logic          [       3:0]           b_symbol_len_o,
+    output logic          [       1:0]           flush_tail_o
 );
 
   `include "slp_assert.svh"
@@ -34,11 +34,11 @@ module slp_arith_code_enc
 
   localparam logic [RangeW-1:0] FlushRange = 9'd2;
 
-  function automatic logic [3:0] lps_shift(logic [LpsW-1:0] lps);
+  function automatic logic [3:0] lps_shift(logic [LpsW-1:0] lps_range);
     logic [3:0] shift;
     shift = 4'd8;
     for (int i = 0; i < LpsW; i++) begin
-      if (lps[i]) begin
+      if (lps_range[i]) begin
         shift = 4'(8 - i);
       end
     end
@@ -48,19 +48,19 @@ module slp_arith_code_enc
   // Step k of a renormalization emits 1 while low bits 9 down to 10-k are all ones,
   // else holds an outstanding bit if bit 9-k is one, else emits 0.
   function automatic logic [SymN-1:0][1:0] renorm_symbols(logic [LowW-1:0] low);
-    logic [SymN-1:0][1:0] sym;
+    logic [SymN-1:0][1:0] symbols;
     logic ones;
     ones = 1'b1;
     for (int k = 1; k <= SymN; k++) begin
       ones = ones && low[LowW-k];
-      sym[k-1] = ones ? SymOne : (low[LowW-1-k] ? SymPend : SymZero);
+      symbols[k-1] = ones ? SymOne : (low[LowW-1-k] ? SymPend : SymZero);
     end
-    return sym;
+    return symbols;
   endfunction
 
   // low after n steps: bit 9 keeps the run of ones, the rest shifts up
   function automatic logic [LowW-1:0] renorm_low(logic [LowW-1:0] low, logic [3:0] shift);
-    logic [LowW-1:0] out;
+    logic [LowW-1:0] shifted;
     logic ones;
     ones = low[LowW-1];
     for (int k = 1; k <= SymN; k++) begin
@@ -68,48 +68,48 @@ module slp_arith_code_enc
         ones = ones && low[LowW-1-k];
       end
     end
-    out = low << shift;
-    out[LowW-1] = ones;
-    return out;
+    shifted = low << shift;
+    shifted[LowW-1] = ones;
+    return shifted;
   endfunction
 
   // one regular bin
   typedef struct packed {
     logic [RangeW-1:0] range;
     logic [LowW-1:0] low;
-    logic [SymN-1:0][1:0] sym;
+    logic [SymN-1:0][1:0] symbols;
     logic [3:0] len;
   } step_t;
 
   function automatic step_t regular_bin(logic [RangeW-1:0] range, logic [LowW-1:0] low,
-                                        logic [3:0][LpsW-1:0] lps4, logic mps, logic bin);
+                                        logic [3:0][LpsW-1:0] lps_ranges, logic mps, logic bin);
     step_t step;
-    logic [LpsW-1:0] lps;
+    logic [LpsW-1:0] lps_range;
     logic [RangeW-1:0] mps_range;
     logic [LowW-1:0] coded_low;
     logic [RangeW-1:0] coded_range;
-    lps = lps4[range[7:6]];
-    mps_range = range - RangeW'(lps);
+    lps_range = lps_ranges[range[7:6]];
+    mps_range = range - RangeW'(lps_range);
     if (bin != mps) begin
       coded_low = low + LowW'(mps_range);
-      coded_range = RangeW'(lps);
-      step.len = lps_shift(lps);
+      coded_range = RangeW'(lps_range);
+      step.len = lps_shift(lps_range);
     end else begin
       coded_low = low;
       coded_range = mps_range;
       step.len = {3'b000, !mps_range[RangeW-1]};
     end
     step.range = coded_range << step.len;
-    step.low   = renorm_low(coded_low, step.len);
-    step.sym   = renorm_symbols(coded_low);
+    step.low = renorm_low(coded_low, step.len);
+    step.symbols = renorm_symbols(coded_low);
     return step;
   endfunction
 
   step_t step_a;
   step_t step_b;
 
-  assign step_a = regular_bin(range_i, low_i, lps_a_i, val_a_i, value_i[0]);
-  assign step_b = regular_bin(step_a.range, step_a.low, lps_b_i, val_b_i, value_i[1]);
+  assign step_a = regular_bin(range_i, low_i, a_lps_ranges_i, a_mps_i, value_i[0]);
+  assign step_b = regular_bin(step_a.range, step_a.low, b_lps_ranges_i, b_mps_i, value_i[1]);
 
   // Bypass bins use partial sums s(i) = low * 2^i + range * (first i bins); with
   // q(i) = s(i) / 512 the removed multiples t(i) = min(q(i), 2 t(i-1) + 2) give
@@ -118,17 +118,17 @@ module slp_arith_code_enc
   localparam int unsigned QuotW = SumW - 9;
 
   logic [4:1][SumW-1:0] bypass_sum;
-  logic [4:0][QuotW-1:0] bypass_t;
-  logic [3:0][1:0] bypass_sym;
+  logic [4:0][QuotW-1:0] bypass_removed;
+  logic [3:0][1:0] bypass_symbols;
   logic [LowW-1:0] bypass_low;
 
-  assign bypass_t[0] = '0;
+  assign bypass_removed[0] = '0;
 
   for (genvar i = 1; i <= 4; i++) begin : g_bypass
     logic [3:0] prefix;
-    logic [QuotW-1:0] quot;
+    logic [QuotW-1:0] quotient;
     logic [QuotW-1:0] cap;
-    logic [QuotW-1:0] step;
+    logic [QuotW-1:0] symbol_code;
 
     for (genvar j = 0; j < 4; j++) begin : g_prefix
       if (j < i) begin : g_bin
@@ -139,18 +139,19 @@ module slp_arith_code_enc
     end
 
     assign bypass_sum[i] = (SumW'(low_i) << i) + SumW'(range_i) * SumW'(prefix);
-    assign quot = QuotW'(bypass_sum[i] >> 9);
-    assign cap = (bypass_t[i-1] << 1) + QuotW'(2);
-    assign bypass_t[i] = (quot < cap) ? quot : cap;
-    assign step = bypass_t[i] - (bypass_t[i-1] << 1);
-    assign bypass_sym[i-1] = (step == '0) ? SymZero : (step == QuotW'(1)) ? SymPend : SymOne;
+    assign quotient = QuotW'(bypass_sum[i] >> 9);
+    assign cap = (bypass_removed[i-1] << 1) + QuotW'(2);
+    assign bypass_removed[i] = (quotient < cap) ? quotient : cap;
+    assign symbol_code = bypass_removed[i] - (bypass_removed[i-1] << 1);
+    assign bypass_symbols[i-1] = (symbol_code == '0) ? SymZero :
+        (symbol_code == QuotW'(1)) ? SymPend : SymOne;
   end
 
   always_comb begin
     bypass_low = '0;
     for (int i = 1; i <= 4; i++) begin
       if (count_i == 5'(i)) begin
-        bypass_low = LowW'(bypass_sum[i] - (SumW'(bypass_t[i]) << 9));
+        bypass_low = LowW'(bypass_sum[i] - (SumW'(bypass_removed[i]) << 9));
       end
     end
   end
@@ -169,44 +170,44 @@ module slp_arith_code_enc
   // outcome per kind
   always_comb begin
     range_o = range_i;
-    low_o   = low_i;
-    sym_a_o = '0;
-    len_a_o = '0;
-    sym_b_o = '0;
-    len_b_o = '0;
-    tail_o  = '0;
+    low_o = low_i;
+    a_symbols_o = '0;
+    a_symbol_len_o = '0;
+    b_symbols_o = '0;
+    b_symbol_len_o = '0;
+    flush_tail_o = '0;
     case (kind_i)
       BinRegular: begin
         range_o = step_a.range;
-        low_o   = step_a.low;
-        sym_a_o = step_a.sym;
-        len_a_o = step_a.len;
+        low_o = step_a.low;
+        a_symbols_o = step_a.symbols;
+        a_symbol_len_o = step_a.len;
         if (count_i == 5'd2) begin
           range_o = step_b.range;
-          low_o   = step_b.low;
-          sym_b_o = step_b.sym;
-          len_b_o = step_b.len;
+          low_o = step_b.low;
+          b_symbols_o = step_b.symbols;
+          b_symbol_len_o = step_b.len;
         end
       end
       BinBypass: begin
         low_o = bypass_low;
-        sym_a_o[3:0] = bypass_sym;
-        len_a_o = count_i[3:0];
+        a_symbols_o[3:0] = bypass_symbols;
+        a_symbol_len_o = count_i[3:0];
       end
       BinTerminate: begin
         if (value_i[0]) begin
           // range 2 renormalizes in seven steps, then PutBit and two written bits
           range_o = FlushRange << 7;
           low_o = '0;
-          sym_a_o = renorm_symbols(flush_low);
-          sym_a_o[SymN-1] = flush_renorm[LowW-1] ? SymOne : SymZero;
-          len_a_o = 4'd8;
-          tail_o = {flush_renorm[LowW-2], 1'b1};
+          a_symbols_o = renorm_symbols(flush_low);
+          a_symbols_o[SymN-1] = flush_renorm[LowW-1] ? SymOne : SymZero;
+          a_symbol_len_o = 4'd8;
+          flush_tail_o = {flush_renorm[LowW-2], 1'b1};
         end else begin
           range_o = term_shift ? {term_range[RangeW-2:0], 1'b0} : term_range;
-          low_o   = renorm_low(low_i, {3'b000, term_shift});
-          sym_a_o = renorm_symbols(low_i);
-          len_a_o = {3'b000, term_shift};
+          low_o = renorm_low(low_i, {3'b000, term_shift});
+          a_symbols_o = renorm_symbols(low_i);
+          a_symbol_len_o = {3'b000, term_shift};
         end
       end
       default: ;

@@ -56,7 +56,7 @@ module slp_arith_enc
   logic [1:0] queue_count;
   logic head_valid;
   logic head_take;
-  slp_enc_bin_t head;
+  slp_enc_bin_t head_req;
 
   // The queue looks empty in reset, so readiness waits for the first cycle after it.
   logic awake_q;
@@ -84,74 +84,81 @@ module slp_arith_enc
       .push_data_i (req_i),
       .pop_valid_o (head_valid),
       .pop_ready_i (head_take),
-      .pop_data_o  (head),
+      .pop_data_o  (head_req),
       .count_o     (queue_count)
   );
 
   // group in the code stage
-  logic grp_valid_q;
-  slp_enc_bin_t grp_q;
-  logic [1:0][StateW-1:0] grp_state_q;
-  slp_ext_row_t grp_row_a_q;
-  slp_lps_quad_t grp_lps_b_q;
-  logic [1:0][PStateW-1:0] grp_next_b_q;
+  logic group_valid_q;
+  slp_enc_bin_t group_q;
+  logic [1:0][StateW-1:0] group_state_q;
+  slp_ext_row_t group_a_row_q;
+  slp_lps_quad_t group_b_lps_ranges_q;
+  logic [1:0][PStateW-1:0] group_b_next_q;
 
-  logic grp_regular;
-  logic grp_two;
-  logic grp_same;
+  logic group_regular;
+  logic group_two;
+  logic group_same;
   logic out_ready;
   logic fire;
 
-  assign grp_regular = grp_valid_q && (grp_q.kind == BinRegular);
-  assign grp_two = (grp_q.count == 5'd2);
-  assign grp_same = grp_two && (grp_q.ctx[0] == grp_q.ctx[1]);
-  assign fire = grp_valid_q && out_ready;
-  assign head_take = head_valid && (!grp_valid_q || fire);
+  assign group_regular = group_valid_q && (group_q.kind == BinRegular);
+  assign group_two = (group_q.count == 5'd2);
+  assign group_same = group_two && (group_q.ctx[0] == group_q.ctx[1]);
+  assign fire = group_valid_q && out_ready;
+  assign head_take = head_valid && (!group_valid_q || fire);
 
   // state updates of the held group; the bins are known, so this is early
-  logic val_a;
-  logic [PStateW-1:0] p_a;
-  logic lps_a;
-  logic [StateW-1:0] new_a;
-  logic [1:0][PStateW-1:0] one_next;
-  logic val_b;
-  logic [PStateW-1:0] p_b;
-  logic [1:0][PStateW-1:0] next_b;
-  slp_lps_quad_t lps_b_range;
-  logic lps_b;
-  logic [StateW-1:0] new_b;
-  logic [StateW-1:0] new_first;
+  logic a_mps;
+  logic [PStateW-1:0] a_pstate;
+  logic a_is_lps;
+  logic [StateW-1:0] a_new_state;
+  logic [1:0][PStateW-1:0] a_new_next;
+  logic b_mps;
+  logic [PStateW-1:0] b_pstate;
+  logic [1:0][PStateW-1:0] b_next;
+  slp_lps_quad_t b_lps_ranges;
+  logic b_is_lps;
+  logic [StateW-1:0] b_new_state;
+  logic [StateW-1:0] first_new_state;
 
-  assign val_a = grp_state_q[0][StateW-1];
-  assign p_a = grp_state_q[0][PStateW-1:0];
-  assign lps_a = grp_q.value[0] != val_a;
-  assign new_a = lps_a ? {val_a ^ (p_a == '0), grp_row_a_q.next_lps} : {val_a, grp_row_a_q.next_mps};
-  assign one_next = {rows[new_a[PStateW-1:0]].next_lps, rows[new_a[PStateW-1:0]].next_mps};
+  assign a_mps = group_state_q[0][StateW-1];
+  assign a_pstate = group_state_q[0][PStateW-1:0];
+  assign a_is_lps = group_q.value[0] != a_mps;
+  assign a_new_state = a_is_lps ? {a_mps ^ (a_pstate == '0), group_a_row_q.next_lps} :
+      {a_mps, group_a_row_q.next_mps};
+  assign a_new_next = {
+    rows[a_new_state[PStateW-1:0]].next_lps, rows[a_new_state[PStateW-1:0]].next_mps
+  };
 
   // a same-context pair takes the second bin's LPS ranges from the first bin's row
   always_comb begin
-    if (grp_same) begin
-      val_b = new_a[StateW-1];
-      p_b = new_a[PStateW-1:0];
-      next_b = one_next;
-      lps_b_range = lps_a ? grp_row_a_q.lps_lps : grp_row_a_q.lps_mps;
+    if (group_same) begin
+      b_mps = a_new_state[StateW-1];
+      b_pstate = a_new_state[PStateW-1:0];
+      b_next = a_new_next;
+      b_lps_ranges = a_is_lps ? group_a_row_q.lps_lps : group_a_row_q.lps_mps;
     end else begin
-      val_b = grp_state_q[1][StateW-1];
-      p_b = grp_state_q[1][PStateW-1:0];
-      next_b = grp_next_b_q;
-      lps_b_range = grp_lps_b_q;
+      b_mps = group_state_q[1][StateW-1];
+      b_pstate = group_state_q[1][PStateW-1:0];
+      b_next = group_b_next_q;
+      b_lps_ranges = group_b_lps_ranges_q;
     end
   end
 
-  assign lps_b = grp_q.value[1] != val_b;
-  assign new_b = lps_b ? {val_b ^ (p_b == '0), next_b[1]} : {val_b, next_b[0]};
-  assign new_first = grp_same ? new_b : new_a;
+  assign b_is_lps = group_q.value[1] != b_mps;
+  assign b_new_state = b_is_lps ? {b_mps ^ (b_pstate == '0), b_next[1]} : {b_mps, b_next[0]};
+  assign first_new_state = group_same ? b_new_state : a_new_state;
 
-  assign ctx_wr_o[0] = '{valid: fire && grp_regular, addr: grp_q.ctx[0], state: new_first};
+  assign ctx_wr_o[0] = '{
+          valid: fire && group_regular,
+          addr: group_q.ctx[0],
+          state: first_new_state
+      };
   assign ctx_wr_o[1] = '{
-          valid: fire && grp_regular && grp_two && !grp_same,
-          addr: grp_q.ctx[1],
-          state: new_b
+          valid: fire && group_regular && group_two && !group_same,
+          addr: group_q.ctx[1],
+          state: b_new_state
       };
 
   // context stage: store states with the held group's writes forwarded, then rows
@@ -166,33 +173,37 @@ module slp_arith_enc
     logic hit_first;
     logic hit_second;
 
-    assign ctx_rd_o[k] = '{valid: head_valid && (head.kind == BinRegular), addr: head.ctx[k]};
+    assign ctx_rd_o[k] = '{
+            valid: head_valid && (head_req.kind == BinRegular),
+            addr: head_req.ctx[k]
+        };
     assign ctx_rd_o[k+2] = '{valid: 1'b0, addr: '0};
-    assign hit_first = grp_regular && (head.ctx[k] == grp_q.ctx[0]);
-    assign hit_second = grp_regular && grp_two && !grp_same && (head.ctx[k] == grp_q.ctx[1]);
-    assign fwd_state[k] = hit_first ? new_first : hit_second ? new_b : ctx_state_i[k];
+    assign hit_first = group_regular && (head_req.ctx[k] == group_q.ctx[0]);
+    assign hit_second = group_regular && group_two && !group_same &&
+        (head_req.ctx[k] == group_q.ctx[1]);
+    assign fwd_state[k] = hit_first ? first_new_state : hit_second ? b_new_state : ctx_state_i[k];
     assign fwd_row[k] = rows[fwd_state[k][PStateW-1:0]];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grp_valid_q <= 1'b0;
+      group_valid_q <= 1'b0;
     end else if (flush) begin
-      grp_valid_q <= 1'b0;
+      group_valid_q <= 1'b0;
     end else if (head_take) begin
-      grp_valid_q <= 1'b1;
+      group_valid_q <= 1'b1;
     end else if (fire) begin
-      grp_valid_q <= 1'b0;
+      group_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (head_take) begin
-      grp_q <= head;
-      grp_state_q <= fwd_state;
-      grp_row_a_q <= fwd_row[0];
-      grp_lps_b_q <= fwd_row[1].lps;
-      grp_next_b_q <= {fwd_row[1].next_lps, fwd_row[1].next_mps};
+      group_q <= head_req;
+      group_state_q <= fwd_state;
+      group_a_row_q <= fwd_row[0];
+      group_b_lps_ranges_q <= fwd_row[1].lps;
+      group_b_next_q <= {fwd_row[1].next_lps, fwd_row[1].next_mps};
     end
   end
 
@@ -201,76 +212,76 @@ module slp_arith_enc
   logic [LowW-1:0] low_q;
   logic [RangeW-1:0] code_range;
   logic [LowW-1:0] code_low;
-  logic [SymN-1:0][1:0] sym_a;
-  logic [3:0] len_a;
-  logic [SymN-1:0][1:0] sym_b;
-  logic [3:0] len_b;
+  logic [SymN-1:0][1:0] a_symbols;
+  logic [3:0] a_symbol_len;
+  logic [SymN-1:0][1:0] b_symbols;
+  logic [3:0] b_symbol_len;
   logic [1:0] flush_tail;
 
   slp_arith_code_enc u_code (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .check_i(fire),
-      .kind_i (grp_q.kind),
-      .count_i(grp_q.count),
-      .value_i(grp_q.value[3:0]),
+      .kind_i(group_q.kind),
+      .count_i(group_q.count),
+      .value_i(group_q.value[3:0]),
       .range_i(range_q),
-      .low_i  (low_q),
-      .lps_a_i(grp_row_a_q.lps),
-      .val_a_i(val_a),
-      .lps_b_i(lps_b_range),
-      .val_b_i(val_b),
+      .low_i(low_q),
+      .a_lps_ranges_i(group_a_row_q.lps),
+      .a_mps_i(a_mps),
+      .b_lps_ranges_i(b_lps_ranges),
+      .b_mps_i(b_mps),
       .range_o(code_range),
-      .low_o  (code_low),
-      .sym_a_o(sym_a),
-      .len_a_o(len_a),
-      .sym_b_o(sym_b),
-      .len_b_o(len_b),
-      .tail_o (flush_tail)
+      .low_o(code_low),
+      .a_symbols_o(a_symbols),
+      .a_symbol_len_o(a_symbol_len),
+      .b_symbols_o(b_symbols),
+      .b_symbol_len_o(b_symbol_len),
+      .flush_tail_o(flush_tail)
   );
 
   // bits that go out as written: the flush tail, or raw bits first bit first
-  logic [15:0] lit;
-  logic [4:0] lit_len;
+  logic [15:0] literal;
+  logic [4:0] literal_len;
   logic term_one;
 
-  assign term_one = (grp_q.kind == BinTerminate) && grp_q.value[0];
+  assign term_one = (group_q.kind == BinTerminate) && group_q.value[0];
 
   always_comb begin
-    lit = '0;
-    lit_len = '0;
+    literal = '0;
+    literal_len = '0;
     if (term_one) begin
-      lit = {flush_tail, 14'b0};
-      lit_len = 5'd2;
-    end else if (grp_q.kind == BinRaw) begin
-      lit = grp_q.value << (5'd16 - grp_q.count);
-      lit_len = grp_q.count;
+      literal = {flush_tail, 14'b0};
+      literal_len = 5'd2;
+    end else if (group_q.kind == BinRaw) begin
+      literal = group_q.value << (5'd16 - group_q.count);
+      literal_len = group_q.count;
     end
   end
 
   logic out_idle;
 
   slp_arith_out_enc u_out (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .job_start_i  (job_start_i),
-      .abort_i      (abort_i),
-      .in_valid_i   (grp_valid_q),
-      .in_ready_o   (out_ready),
-      .sym_a_i      (sym_a),
-      .len_a_i      (len_a),
-      .sym_b_i      (sym_b),
-      .len_b_i      (len_b),
-      .lit_i        (lit),
-      .lit_len_i    (lit_len),
-      .align_first_i((grp_q.kind == BinRaw) && grp_q.raw_align),
-      .last_i       (term_one && (grp_q.term != TermPcm)),
-      .reinit_i     ((grp_q.kind == BinRaw) && grp_q.raw_reinit),
-      .pack_o       (pack_o),
-      .pack_valid_o (pack_valid_o),
-      .pack_ready_i (pack_ready_i),
-      .stall_run_o  (stall_run_o),
-      .idle_o       (out_idle)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .job_start_i   (job_start_i),
+      .abort_i       (abort_i),
+      .in_valid_i    (group_valid_q),
+      .in_ready_o    (out_ready),
+      .a_symbols_i   (a_symbols),
+      .a_symbol_len_i(a_symbol_len),
+      .b_symbols_i   (b_symbols),
+      .b_symbol_len_i(b_symbol_len),
+      .literal_i     (literal),
+      .literal_len_i (literal_len),
+      .align_first_i ((group_q.kind == BinRaw) && group_q.raw_align),
+      .last_i        (term_one && (group_q.term != TermPcm)),
+      .reinit_i      ((group_q.kind == BinRaw) && group_q.raw_reinit),
+      .pack_o        (pack_o),
+      .pack_valid_o  (pack_valid_o),
+      .pack_ready_i  (pack_ready_i),
+      .stall_run_o   (stall_run_o),
+      .idle_o        (out_idle)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -281,7 +292,7 @@ module slp_arith_enc
       range_q <= InitRange;
       low_q   <= '0;
     end else if (fire) begin
-      if ((grp_q.kind == BinRaw) && grp_q.raw_reinit) begin
+      if ((group_q.kind == BinRaw) && group_q.raw_reinit) begin
         range_q <= InitRange;
         low_q   <= '0;
       end else begin
@@ -292,43 +303,43 @@ module slp_arith_enc
   end
 
   // bin counters
-  logic [31:0] regular_q;
-  logic [31:0] bypass_q;
-  logic [15:0] term_q;
+  logic [31:0] regular_count_q;
+  logic [31:0] bypass_count_q;
+  logic [15:0] term_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      regular_q <= '0;
-      bypass_q  <= '0;
-      term_q    <= '0;
+      regular_count_q <= '0;
+      bypass_count_q  <= '0;
+      term_count_q    <= '0;
     end else if (job_start_i) begin
-      regular_q <= '0;
-      bypass_q  <= '0;
-      term_q    <= '0;
+      regular_count_q <= '0;
+      bypass_count_q  <= '0;
+      term_count_q    <= '0;
     end else if (fire) begin
-      case (grp_q.kind)
-        BinRegular: regular_q <= regular_q + 32'(grp_q.count);
-        BinBypass: bypass_q <= bypass_q + 32'(grp_q.count);
-        BinTerminate: term_q <= term_q + 16'd1;
+      case (group_q.kind)
+        BinRegular: regular_count_q <= regular_count_q + 32'(group_q.count);
+        BinBypass: bypass_count_q <= bypass_count_q + 32'(group_q.count);
+        BinTerminate: term_count_q <= term_count_q + 16'd1;
         default: ;
       endcase
     end
   end
 
-  assign regular_bins_o = regular_q;
-  assign bypass_bins_o = bypass_q;
-  assign term_bins_o = term_q;
+  assign regular_bins_o = regular_count_q;
+  assign bypass_bins_o = bypass_count_q;
+  assign term_bins_o = term_count_q;
   assign err_o = '{valid: 1'b0, code: ErrNone};
-  assign idle_o = !head_valid && !grp_valid_q && out_idle;
+  assign idle_o = !head_valid && !group_valid_q && out_idle;
 
   // the queue fills only while the code stage waits for the packer, so a full queue counts too
-  assign stall_window_o = awake_q && !flush && (!queue_ready || (grp_valid_q && !out_ready));
+  assign stall_window_o = awake_q && !flush && (!queue_ready || (group_valid_q && !out_ready));
 
   `SLP_ASSERT(bin_req_hold, req_valid_i && !req_ready_o && !abort_i |=> req_valid_i || abort_i)
   `SLP_ASSERT(bin_req_stable, req_valid_i && !req_ready_o && !abort_i |=> $stable(req_i) || abort_i)
   `SLP_ASSERT(start_when_idle, job_start_i |-> idle_o)
   `SLP_ASSERT(load_when_idle, tbl_load_i |-> idle_o)
-  `SLP_ASSERT(raw_count_bound, fire && (grp_q.kind == BinRaw) |-> grp_q.count <= 5'd16)
+  `SLP_ASSERT(raw_count_bound, fire && (group_q.kind == BinRaw) |-> group_q.count <= 5'd16)
   `SLP_ASSERT(one_write_per_context,
               ctx_wr_o[0].valid && ctx_wr_o[1].valid |-> ctx_wr_o[0].addr != ctx_wr_o[1].addr)
   `SLP_ASSERT(queue_bound, queue_count <= 2'(QueueDepth))
@@ -336,8 +347,9 @@ module slp_arith_enc
   `SLP_ASSERT_KNOWN(pack_valid_known, pack_valid_o)
 
   // events a test should show
-  `SLP_COVER(cover_same_pair, fire && grp_regular && grp_same)
-  `SLP_COVER(cover_forward_one_ctx,
-             head_take && (head.kind == BinRegular) && grp_regular && (head.ctx[0] == grp_q.ctx[0]))
+  `SLP_COVER(cover_same_pair, fire && group_regular && group_same)
+  `SLP_COVER(
+      cover_forward_one_ctx,
+      head_take && (head_req.kind == BinRegular) && group_regular && (head_req.ctx[0] == group_q.ctx[0]))
 
 endmodule

@@ -10,12 +10,12 @@ module slp_arith_out_enc
     input  logic                      abort_i,
     input  logic                      in_valid_i,
     output logic                      in_ready_o,
-    input  logic      [SymN-1:0][1:0] sym_a_i,
-    input  logic      [     3:0]      len_a_i,
-    input  logic      [SymN-1:0][1:0] sym_b_i,
-    input  logic      [     3:0]      len_b_i,
-    input  logic      [    15:0]      lit_i,
-    input  logic      [     4:0]      lit_len_i,
+    input  logic      [SymN-1:0][1:0] a_symbols_i,
+    input  logic      [     3:0]      a_symbol_len_i,
+    input  logic      [SymN-1:0][1:0] b_symbols_i,
+    input  logic      [     3:0]      b_symbol_len_i,
+    input  logic      [    15:0]      literal_i,
+    input  logic      [     4:0]      literal_len_i,
     input  logic                      align_first_i,
     input  logic                      last_i,
     input  logic                      reinit_i,
@@ -37,15 +37,15 @@ module slp_arith_out_enc
   logic item_valid_q;
   logic [SeqN-1:0][1:0] seq_q;
   logic [4:0] seq_len_q;
-  logic [15:0] lit_q;
-  logic [4:0] lit_len_q;
+  logic [15:0] literal_q;
+  logic [4:0] literal_len_q;
   logic align_first_q;
   logic last_q;
   logic reinit_q;
 
   // coder output state
   logic [RunW-1:0] run_q;
-  logic first_q;
+  logic first_bit_q;
   logic started_q;
   logic aligned_q;
   logic pack_valid_q;
@@ -57,17 +57,17 @@ module slp_arith_out_enc
 
   // symbols of both bins as one sequence
   logic [2*SeqN-1:0] seq_in;
-  logic [2*SeqN-1:0] a_masked;
-  logic [2*SeqN-1:0] b_masked;
+  logic [2*SeqN-1:0] a_symbols_masked;
+  logic [2*SeqN-1:0] b_symbols_masked;
 
   always_comb begin
-    a_masked = '0;
-    b_masked = '0;
+    a_symbols_masked = '0;
+    b_symbols_masked = '0;
     for (int k = 0; k < SymN; k++) begin
-      if (4'(k) < len_a_i) a_masked[2*k+:2] = sym_a_i[k];
-      if (4'(k) < len_b_i) b_masked[2*k+:2] = sym_b_i[k];
+      if (4'(k) < a_symbol_len_i) a_symbols_masked[2*k+:2] = a_symbols_i[k];
+      if (4'(k) < b_symbol_len_i) b_symbols_masked[2*k+:2] = b_symbols_i[k];
     end
-    seq_in = a_masked | (b_masked << (2 * len_a_i));
+    seq_in = a_symbols_masked | (b_symbols_masked << (2 * a_symbol_len_i));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -85,9 +85,9 @@ module slp_arith_out_enc
   always_ff @(posedge clk_i) begin
     if (in_valid_i && in_ready_o) begin
       seq_q <= seq_in;
-      seq_len_q <= 5'(len_a_i) + 5'(len_b_i);
-      lit_q <= lit_i;
-      lit_len_q <= lit_len_i;
+      seq_len_q <= 5'(a_symbol_len_i) + 5'(b_symbol_len_i);
+      literal_q <= literal_i;
+      literal_len_q <= literal_len_i;
       align_first_q <= align_first_i;
       last_q <= last_i;
       reinit_q <= reinit_i;
@@ -99,16 +99,16 @@ module slp_arith_out_enc
   logic [SeqN-1:0] value;
   logic [SeqN:0] next_value;
   logic [SeqN-1:0] bits;
-  logic any;
+  logic any_resolved;
   logic first_value;
-  logic [4:0] tail;
+  logic [4:0] tail_len;
 
   always_comb begin
     for (int k = 0; k < SeqN; k++) begin
       resolved[k] = seq_q[k][1] && (5'(k) < seq_len_q);
       value[k] = seq_q[k][0];
     end
-    any = |resolved;
+    any_resolved = |resolved;
 
     // A position takes the value of the next resolved symbol, inverted when an
     // outstanding symbol precedes it; the run before the first one counts as such.
@@ -122,9 +122,9 @@ module slp_arith_out_enc
     end
     first_value = next_value[0];
 
-    tail = '0;
+    tail_len = '0;
     for (int k = 0; k < SeqN; k++) begin
-      if (resolved[k]) tail = 5'(k + 1);
+      if (resolved[k]) tail_len = 5'(k + 1);
     end
   end
 
@@ -133,9 +133,9 @@ module slp_arith_out_enc
   logic chunk;
   logic [PackW-1:0] run_bits;
   logic [PackW-1:0] tail_bits;
-  logic [PackW-1:0] lit_bits;
+  logic [PackW-1:0] literal_bits;
   logic [PackW-1:0] word;
-  logic [7:0] count;
+  logic [7:0] word_len;
   logic suppress;
   logic align_phase;
   logic emit;
@@ -169,9 +169,9 @@ module slp_arith_out_enc
   assign run_less_word = {run_high_down, run_q[WordW-1:0]};
   assign run_low_sum = (WordW + 1)'(run_q[WordW-1:0]) + (WordW + 1)'(seq_len_q);
   assign run_plus_len = {run_low_sum[WordW] ? run_high_up : run_high, run_low_sum[WordW-1:0]};
-  assign chunk = any && !align_phase &&
-      (run_past_word || (7'(run_q) + 7'(tail) + 7'(lit_len_q) > 7'(PackW)));
-  assign run_take = any ? (run_past_word ? 7'(PackW) : 7'(run_q)) : 7'd0;
+  assign chunk = any_resolved && !align_phase &&
+      (run_past_word || (7'(run_q) + 7'(tail_len) + 7'(literal_len_q) > 7'(PackW)));
+  assign run_take = any_resolved ? (run_past_word ? 7'(PackW) : 7'(run_q)) : 7'd0;
 
   always_comb begin
     // the run is the first resolved value followed by its inverse
@@ -179,34 +179,34 @@ module slp_arith_out_enc
     if (!started_q && (run_take != '0)) begin
       run_bits[PackW-1] = first_value;
     end
-    tail_bits = PackW'({bits & ~({SeqN{1'b1}} >> tail), {(PackW - SeqN) {1'b0}}}) >> run_take;
-    lit_bits = PackW'({lit_q & ~(16'hFFFF >> lit_len_q), {(PackW - 16) {1'b0}}}) >>
-        (run_take + 7'(tail));
-    suppress = first_q && any && !align_phase;
+    tail_bits = PackW'({bits & ~({SeqN{1'b1}} >> tail_len), {(PackW - SeqN) {1'b0}}}) >> run_take;
+    literal_bits = PackW'({literal_q & ~(16'hFFFF >> literal_len_q), {(PackW - 16) {1'b0}}}) >>
+        (run_take + 7'(tail_len));
+    suppress = first_bit_q && any_resolved && !align_phase;
     if (chunk) begin
-      word  = run_bits;
-      count = 8'(run_take);
-    end else if (any) begin
-      word  = run_bits | tail_bits | lit_bits;
-      count = 8'(run_take) + 8'(tail) + 8'(lit_len_q);
+      word = run_bits;
+      word_len = 8'(run_take);
+    end else if (any_resolved) begin
+      word = run_bits | tail_bits | literal_bits;
+      word_len = 8'(run_take) + 8'(tail_len) + 8'(literal_len_q);
     end else begin
-      word  = lit_bits;
-      count = 8'(lit_len_q);
+      word = literal_bits;
+      word_len = 8'(literal_len_q);
     end
     if (align_phase) begin
-      word  = '0;
-      count = '0;
+      word = '0;
+      word_len = '0;
     end
     if (suppress) begin
-      word  = word << 1;
-      count = count - 8'd1;
+      word = word << 1;
+      word_len = word_len - 8'd1;
     end
   end
 
   assign out_free = !pack_valid_q || pack_ready_i;
   assign fire = item_valid_q && out_free;
   assign done = fire && !align_phase && !chunk;
-  assign emit = (count != '0) || align_phase || (last_q && done);
+  assign emit = (word_len != '0) || align_phase || (last_q && done);
   assign in_ready_o = !item_valid_q || done;
 
   always_comb begin
@@ -215,8 +215,8 @@ module slp_arith_out_enc
       run_d = run_past_word ? run_less_word : '0;
     end else if (reinit_q) begin
       run_d = '0;
-    end else if (any) begin
-      run_d = RunW'(seq_len_q - tail);
+    end else if (any_resolved) begin
+      run_d = RunW'(seq_len_q - tail_len);
     end else begin
       run_d = run_plus_len;
     end
@@ -225,13 +225,13 @@ module slp_arith_out_enc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q <= '0;
-      first_q <= 1'b1;
+      first_bit_q <= 1'b1;
       started_q <= 1'b0;
       aligned_q <= 1'b0;
       pack_valid_q <= 1'b0;
     end else if (job_start_i || abort_i) begin
       run_q <= '0;
-      first_q <= 1'b1;
+      first_bit_q <= 1'b1;
       started_q <= 1'b0;
       aligned_q <= 1'b0;
       pack_valid_q <= 1'b0;
@@ -242,10 +242,10 @@ module slp_arith_out_enc
         end else begin
           run_q <= run_d;
           started_q <= chunk;
-          if (suppress) first_q <= 1'b0;
+          if (suppress) first_bit_q <= 1'b0;
           if (done) begin
             aligned_q <= 1'b0;
-            if (reinit_q) first_q <= 1'b1;
+            if (reinit_q) first_bit_q <= 1'b1;
           end
         end
       end
@@ -260,7 +260,7 @@ module slp_arith_out_enc
   always_ff @(posedge clk_i) begin
     if (fire && emit) begin
       pack_q.data  <= word;
-      pack_q.count <= PackCountW'(count);
+      pack_q.count <= PackCountW'(word_len);
       pack_q.align <= align_phase || (done && last_q);
       pack_q.last  <= done && last_q;
     end
@@ -272,12 +272,12 @@ module slp_arith_out_enc
   assign idle_o = !item_valid_q && !pack_valid_q;
 
   `SLP_ASSERT_HANDSHAKE(pack, pack_valid_o, pack_ready_i, pack_o)
-  `SLP_ASSERT(run_no_wrap, fire && !any |-> run_q <= RunMax - RunW'(seq_len_q))
-  `SLP_ASSERT(pack_count_bound, fire && emit |-> count <= 8'(PackW))
-  `SLP_ASSERT(literals_after_run, fire && (lit_len_q != '0) && !any |-> run_q == '0)
+  `SLP_ASSERT(run_no_wrap, fire && !any_resolved |-> run_q <= RunMax - RunW'(seq_len_q))
+  `SLP_ASSERT(pack_count_bound, fire && emit |-> word_len <= 8'(PackW))
+  `SLP_ASSERT(literals_after_run, fire && (literal_len_q != '0) && !any_resolved |-> run_q == '0)
 
   // events a test should show
   `SLP_COVER(cover_run_past_word, run_q > RunW'(PackW))
-  `SLP_COVER(cover_carry_long_run, fire && any && first_value && (run_q > RunW'(PackW)))
+  `SLP_COVER(cover_carry_long_run, fire && any_resolved && first_value && (run_q > RunW'(PackW)))
 
 endmodule

@@ -10,12 +10,12 @@ module slp_arith_pair_dec
     input  logic [RangeW-1:0]                     range_i,
     input  logic [RangeW-1:0]                     offset_i,
     input  logic [ ViewW-1:0]                     bits_i,
-    input  logic [       3:0][LpsW-1:0]           lps_a_i,
-    input  logic [       1:0][     3:0][LpsW-1:0] lps_b_i,
+    input  logic [       3:0][LpsW-1:0]           a_lps_ranges_i,
+    input  logic [       1:0][     3:0][LpsW-1:0] b_lps_ranges_i,
     input  logic [       1:0]                     has_b_i,
-    output logic                                  lps_a_o,
-    output logic                                  lps_b_o,
-    output logic                                  two_o,
+    output logic                                  a_is_lps_o,
+    output logic                                  b_is_lps_o,
+    output logic                                  two_bins_o,
     output logic [RangeW-1:0]                     range_o,
     output logic [RangeW-1:0]                     offset_o,
     output logic [ UsedW-1:0]                     used_o
@@ -36,7 +36,7 @@ module slp_arith_pair_dec
   endfunction
 
   // bin A
-  logic [LpsW-1:0] a_lps;
+  logic [LpsW-1:0] a_lps_range;
   logic [RangeW-1:0] a_mps_range;
   logic [RangeW:0] a_diff;
   logic a_is_lps;
@@ -50,7 +50,7 @@ module slp_arith_pair_dec
   logic [1:0][ViewW-1:0] mid_bits;
 
   // bin B on each outcome of bin A
-  logic [1:0][LpsW-1:0] b_lps;
+  logic [1:0][LpsW-1:0] b_lps_range;
   logic [1:0][RangeW-1:0] b_mps_range;
   logic [1:0][RangeW:0] b_diff;
   logic [1:0] b_is_lps;
@@ -58,18 +58,18 @@ module slp_arith_pair_dec
   logic [1:0][RangeW-1:0] b_offset;
   logic [1:0][UsedW-1:0] b_used;
 
-  assign a_lps = lps_a_i[range_i[7:6]];
-  assign a_mps_range = range_i - RangeW'(a_lps);
+  assign a_lps_range = a_lps_ranges_i[range_i[7:6]];
+  assign a_mps_range = range_i - RangeW'(a_lps_range);
   assign a_diff = {1'b0, offset_i} - {1'b0, a_mps_range};
   assign a_is_lps = !a_diff[RangeW];
   assign a_mps_shift = !a_mps_range[RangeW-1];
-  assign a_lps_shift = lps_shift(a_lps);
+  assign a_lps_shift = lps_shift(a_lps_range);
 
   always_comb begin
     mid_range[0]  = a_mps_shift ? {a_mps_range[RangeW-2:0], 1'b0} : a_mps_range;
     mid_offset[0] = a_mps_shift ? {offset_i[RangeW-2:0], bits_i[ViewW-1]} : offset_i;
     mid_used[0]   = {3'b000, a_mps_shift};
-    mid_range[1]  = RangeW'({1'b0, a_lps} << a_lps_shift);
+    mid_range[1]  = RangeW'({1'b0, a_lps_range} << a_lps_shift);
     mid_offset[1] = RangeW'(({a_diff[RangeW-1:0], bits_i} << a_lps_shift) >> ViewW);
     mid_used[1]   = a_lps_shift;
     for (int o = 0; o < 2; o++) begin
@@ -81,16 +81,16 @@ module slp_arith_pair_dec
     logic b_mps_shift;
     logic [3:0] b_lps_shift;
 
-    assign b_lps[o] = lps_b_i[o][mid_range[o][7:6]];
-    assign b_mps_range[o] = mid_range[o] - RangeW'(b_lps[o]);
+    assign b_lps_range[o] = b_lps_ranges_i[o][mid_range[o][7:6]];
+    assign b_mps_range[o] = mid_range[o] - RangeW'(b_lps_range[o]);
     assign b_diff[o] = {1'b0, mid_offset[o]} - {1'b0, b_mps_range[o]};
     assign b_is_lps[o] = !b_diff[o][RangeW];
     assign b_mps_shift = !b_mps_range[o][RangeW-1];
-    assign b_lps_shift = lps_shift(b_lps[o]);
+    assign b_lps_shift = lps_shift(b_lps_range[o]);
 
     always_comb begin
       if (b_is_lps[o]) begin
-        b_range[o]  = RangeW'({1'b0, b_lps[o]} << b_lps_shift);
+        b_range[o]  = RangeW'({1'b0, b_lps_range[o]} << b_lps_shift);
         b_offset[o] = RangeW'(({b_diff[o][RangeW-1:0], mid_bits[o]} << b_lps_shift) >> ViewW);
         b_used[o]   = UsedW'(mid_used[o]) + UsedW'(b_lps_shift);
       end else begin
@@ -104,10 +104,10 @@ module slp_arith_pair_dec
 
   // outcome select
   always_comb begin
-    lps_a_o = a_is_lps;
-    two_o   = has_b_i[a_is_lps];
-    lps_b_o = b_is_lps[a_is_lps];
-    if (two_o) begin
+    a_is_lps_o = a_is_lps;
+    two_bins_o = has_b_i[a_is_lps];
+    b_is_lps_o = b_is_lps[a_is_lps];
+    if (two_bins_o) begin
       range_o  = b_range[a_is_lps];
       offset_o = b_offset[a_is_lps];
       used_o   = b_used[a_is_lps];
@@ -119,6 +119,6 @@ module slp_arith_pair_dec
   end
 
   `SLP_ASSERT(pair_used_bound, check_i |-> used_o <= UsedW'(ViewW))
-  `SLP_ASSERT_KNOWN(pair_decision_known, check_i ? lps_a_o : 1'b0)
+  `SLP_ASSERT_KNOWN(pair_decision_known, check_i ? a_is_lps_o : 1'b0)
 
 endmodule

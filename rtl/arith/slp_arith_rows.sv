@@ -27,13 +27,13 @@ module slp_arith_rows
   } tbl_state_e;
 
   tbl_state_e state_q;
-  logic [BeatW-1:0] beat_q;
-  logic bad_q;
-  logic valid_q;
-  logic [BuildW-1:0] build_q;
+  logic [BeatW-1:0] beat_count_q;
+  logic beat_err_q;
+  logic tables_valid_q;
+  logic [BuildW-1:0] build_step_q;
   slp_ext_row_t [NumPState-1:0] rows_q;
 
-  logic take;
+  logic beat_take;
   logic used_beat;
   logic short_packet;
   logic [PStateW-1:0] build_row;
@@ -42,47 +42,47 @@ module slp_arith_rows
   slp_lps_quad_t build_value;
 
   assign tbl_ready_o = (state_q == TblLoad) && !tbl_load_i;
-  assign take = tbl_valid_i && tbl_ready_o;
-  assign used_beat = (beat_q < BeatW'(TableUsedBeats));
-  assign short_packet = (beat_q < BeatW'(TableUsedBeats - 1));
+  assign beat_take = tbl_valid_i && tbl_ready_o;
+  assign used_beat = (beat_count_q < BeatW'(TableUsedBeats));
+  assign short_packet = (beat_count_q < BeatW'(TableUsedBeats - 1));
 
   // load and build sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= TblIdle;
-      beat_q  <= '0;
-      bad_q   <= 1'b0;
-      valid_q <= 1'b0;
-      build_q <= '0;
+      beat_count_q <= '0;
+      beat_err_q <= 1'b0;
+      tables_valid_q <= 1'b0;
+      build_step_q <= '0;
     end else if (tbl_load_i) begin
       state_q <= TblLoad;
-      beat_q  <= '0;
-      bad_q   <= 1'b0;
-      valid_q <= 1'b0;
-      build_q <= '0;
+      beat_count_q <= '0;
+      beat_err_q <= 1'b0;
+      tables_valid_q <= 1'b0;
+      build_step_q <= '0;
     end else begin
       case (state_q)
         TblLoad: begin
-          if (take) begin
+          if (beat_take) begin
             if (used_beat) begin
-              beat_q <= beat_q + 1'b1;
+              beat_count_q <= beat_count_q + 1'b1;
             end
             if (tbl_beat_i.last) begin
-              if (bad_q || tbl_beat_i.err || short_packet) begin
+              if (beat_err_q || tbl_beat_i.err || short_packet) begin
                 state_q <= TblIdle;
               end else begin
                 state_q <= TblBuild;
               end
             end else if (tbl_beat_i.err) begin
-              bad_q <= 1'b1;
+              beat_err_q <= 1'b1;
             end
           end
         end
         TblBuild: begin
-          build_q <= build_q + 1'b1;
-          if (build_q == '1) begin
+          build_step_q <= build_step_q + 1'b1;
+          if (build_step_q == '1) begin
             state_q <= TblIdle;
-            valid_q <= 1'b1;
+            tables_valid_q <= 1'b1;
           end
         end
         default: ;
@@ -91,12 +91,12 @@ module slp_arith_rows
   end
 
   // LPS ranges of each row's successors, one per cycle
-  assign build_row = build_q[PStateW-1:0];
-  assign build_lps_pass = build_q[PStateW];
+  assign build_row = build_step_q[PStateW-1:0];
+  assign build_lps_pass = build_step_q[PStateW];
   assign build_index = build_lps_pass ? rows_q[build_row].next_lps : rows_q[build_row].next_mps;
   assign build_value = rows_q[build_index].lps;
 
-  // row storage is data only, valid_q qualifies it
+  // row storage is data only, tables_valid_q qualifies it
   for (genvar r = 0; r < NumPState; r++) begin : g_row
     localparam int unsigned LpsBeatIdx = r / StatesPerLpsBeat;
     localparam int unsigned LpsLane = 4 * (r % StatesPerLpsBeat);
@@ -104,15 +104,15 @@ module slp_arith_rows
     localparam int unsigned TransLane = r % BeatBytes;
 
     always_ff @(posedge clk_i) begin
-      if (take && (beat_q == BeatW'(LpsBeatIdx))) begin
+      if (beat_take && (beat_count_q == BeatW'(LpsBeatIdx))) begin
         for (int q = 0; q < 4; q++) begin
           rows_q[r].lps[q] <= tbl_beat_i.data[8*(LpsLane+q)+:LpsW];
         end
       end
-      if (take && (beat_q == BeatW'(MpsBeat + TransBeatIdx))) begin
+      if (beat_take && (beat_count_q == BeatW'(MpsBeat + TransBeatIdx))) begin
         rows_q[r].next_mps <= tbl_beat_i.data[8*TransLane+:PStateW];
       end
-      if (take && (beat_q == BeatW'(LpsTransBeat + TransBeatIdx))) begin
+      if (beat_take && (beat_count_q == BeatW'(LpsTransBeat + TransBeatIdx))) begin
         rows_q[r].next_lps <= tbl_beat_i.data[8*TransLane+:PStateW];
       end
       if ((state_q == TblBuild) && (build_row == PStateW'(r))) begin
@@ -127,13 +127,13 @@ module slp_arith_rows
     assign rows_o[r] = rows_q[r];
   end
 
-  assign tables_valid_o = valid_q;
+  assign tables_valid_o = tables_valid_q;
   assign tbl_busy_o = (state_q != TblIdle);
 
   `SLP_ASSERT_HANDSHAKE(tbl_beat, tbl_valid_i, tbl_ready_o, tbl_beat_i)
   `SLP_ASSERT(
       tbl_full_beats,
-      take && used_beat && !tbl_beat_i.err |-> (tbl_beat_i.lo == '0) && (tbl_beat_i.count == 5'(BeatBytes)))
+      beat_take && used_beat && !tbl_beat_i.err |-> (tbl_beat_i.lo == '0) && (tbl_beat_i.count == 5'(BeatBytes)))
   `SLP_ASSERT(tbl_valid_only_idle, tables_valid_o |-> (state_q == TblIdle))
   `SLP_ASSERT_KNOWN(tbl_busy_known, tbl_busy_o)
 

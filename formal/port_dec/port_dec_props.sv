@@ -284,7 +284,7 @@ module port_dec_props
       u_port.u_front.u_in_fifo.mem_q[1'(u_port.u_front.u_in_fifo.rd_ptr_q + in_pos)];
   assign in_op = in_entry.op;
 
-  assign out_count = 4'(u_port.u_front.u_rob.out_valid_q);
+  assign out_count = 4'(u_port.u_front.u_rob.rsp_valid_q);
   assign starting = 4'(u_port.u_front.state_q == PortStarting);
   assign watch_pos = watch_index_i - rsp_count_q;
   assign rob_pos = watch_pos - out_count;
@@ -292,7 +292,7 @@ module port_dec_props
 
   always_comb begin
     if (watch_pos < out_count) begin
-      watch_place_op = u_port.u_front.u_rob.out_q.op;
+      watch_place_op = u_port.u_front.u_rob.rsp_q.op;
     end else if (rob_pos < u_port.u_front.u_rob.rob_count_q) begin
       watch_place_op = u_port.u_front.u_rob.rob_q[3'(u_port.u_front.u_rob.rob_rd_q + rob_pos)].op;
     end else if (rob_pos < 4'(u_port.u_front.u_rob.rob_count_q + starting)) begin
@@ -360,7 +360,7 @@ module port_dec_props
         assert (u_port.u_front.u_rob.rob_count_q <= 4'd7);
       end
       assert (u_port.u_front.state_q <= PortFailed);
-      if (u_port.u_front.rem_valid_q) begin
+      if (u_port.u_front.more_groups_q) begin
         assert (u_port.u_front.resid_open_q == '0);
       end
 

@@ -90,15 +90,15 @@ module slp_port_dec
   slp_syn_req_t in_req;
   logic running;
   logic kill;
-  logic rem_valid;
+  logic more_groups;
   logic [4:0] group_count;
   logic own_issue;
   logic own_new;
   logic own_accept;
   logic walk_accept;
-  logic [RobW-1:0] rob_wr;
-  slp_syn_op_e upd_op;
-  logic [15:0] upd_value;
+  logic [RobW-1:0] rob_wr_idx;
+  slp_syn_op_e update_op;
+  logic [15:0] update_value;
   slp_bin_req_t own_req;
 
   // engine ownership: results return in order, so only one requester has results in flight
@@ -108,20 +108,20 @@ module slp_port_dec
   logic trail_q;
   logic trail_d;
   logic trail_now;
-  logic ends;
+  logic segment_ends;
   logic save_start;
   logic save_done;
-  own_info_t own_q[RobDepth];
+  own_info_t own_info_q[RobDepth];
   own_entry_t entry;
-  slp_err_ev_t fail;
+  slp_err_ev_t fail_ev;
 
   // results of own requests
   logic own_result;
-  logic res_idx_valid;
-  logic res_idx_pop;
-  logic [RobW-1:0] res_idx;
-  logic unused_res_idx_ready;
-  logic [RobCountW-1:0] unused_res_idx_count;
+  logic result_idx_valid;
+  logic result_idx_pop;
+  logic [RobW-1:0] result_idx;
+  logic unused_result_idx_ready;
+  logic [RobCountW-1:0] unused_result_idx_count;
   logic unused_req;
 
   slp_port_front #(
@@ -180,10 +180,10 @@ module slp_port_dec
       .eng_window_i        (eng_window_i),
       .eng_init_i          (eng_init_i),
       .stall_cause_o       (stall_cause_o),
-      .req_o               (in_req),
+      .in_req_o            (in_req),
       .running_o           (running),
       .kill_o              (kill),
-      .rem_valid_o         (rem_valid),
+      .more_groups_o       (more_groups),
       .group_count_o       (group_count),
       .own_ok_i            (!owner_walk_q || outstanding_q == '0),
       .own_req_i           (own_req),
@@ -192,26 +192,26 @@ module slp_port_dec
       .issue_done_i        (1'b0),
       .issue_value_i       (16'd0),
       .hold_i              (term_wait_q),
-      .bad_value_i         (1'b0),
+      .bad_term_i          (1'b0),
       .settled_i           (outstanding_q == '0),
       .save_first_i        (1'b0),
       .save_start_i        (save_start),
-      .save_idx_i          (res_idx),
+      .save_idx_i          (result_idx),
       .save_done_o         (save_done),
       .walk_ok_i           (owner_walk_q || outstanding_q == '0),
       .walk_accept_o       (walk_accept),
-      .rob_wr_o            (rob_wr),
-      .upd_valid_i         (own_result),
-      .upd_idx_i           (res_idx),
-      .upd_done_i          (entry.done),
-      .upd_status_i        (entry.status),
-      .upd_value_i         (entry.value),
-      .upd_op_o            (upd_op),
-      .upd_value_o         (upd_value),
+      .rob_wr_o            (rob_wr_idx),
+      .update_valid_i      (own_result),
+      .update_idx_i        (result_idx),
+      .update_done_i       (entry.done),
+      .update_status_i     (entry.status),
+      .update_value_i      (entry.value),
+      .update_op_o         (update_op),
+      .update_value_o      (update_value),
       .end_valid_i         (trail_now),
-      .end_idx_i           (res_idx),
+      .end_idx_i           (result_idx),
       .finish_i            (trail_done_i),
-      .fail_i              (fail)
+      .fail_i              (fail_ev)
   );
 
   assign own_accept = own_issue && bin_req_ready_i;
@@ -232,7 +232,7 @@ module slp_port_dec
     for (int p = 0; p < 16; p++) begin
       own_req.commit[p] = own_req.count;
     end
-    if (rem_valid) begin
+    if (more_groups) begin
       own_req.kind = BinBypass;
     end else begin
       case (in_req.op)
@@ -245,31 +245,31 @@ module slp_port_dec
   end
 
   assign own_result = bin_res_valid_i && !owner_walk_q && (outstanding_q != '0) && running &&
-      !drain_i && res_idx_valid;
+      !drain_i && result_idx_valid;
 
   // result of the oldest own request
   always_comb begin
-    logic [3:0] mask;
-    logic [3:0] res_bins;
+    logic [3:0] count_mask;
+    logic [3:0] result_bins;
 
-    entry.op = upd_op;
+    entry.op = update_op;
     entry.done = 1'b0;
     entry.status = RspOk;
-    entry.value = upd_value;
-    entry.term = own_q[res_idx].term;
-    entry.save_end = own_q[res_idx].save_end;
-    entry.group = own_q[res_idx].group;
-    entry.group_last = own_q[res_idx].group_last;
+    entry.value = update_value;
+    entry.term = own_info_q[result_idx].term;
+    entry.save_end = own_info_q[result_idx].save_end;
+    entry.group = own_info_q[result_idx].group;
+    entry.group_last = own_info_q[result_idx].group_last;
     trail_now = 1'b0;
-    ends = 1'b0;
+    segment_ends = 1'b0;
     save_start = 1'b0;
-    fail = '0;
-    mask = 4'((5'd1 << bin_res_i.count) - 5'd1);
-    res_bins = bin_res_i.value[3:0] & mask;
+    fail_ev = '0;
+    count_mask = 4'((5'd1 << bin_res_i.count) - 5'd1);
+    result_bins = bin_res_i.value[3:0] & count_mask;
     if (own_result) begin
       unique case (entry.op)
         SynBypass: begin
-          entry.value[4*entry.group+:4] = res_bins;
+          entry.value[4*entry.group+:4] = result_bins;
           entry.done = (entry.group == entry.group_last);
           entry.group = entry.group + 2'd1;
         end
@@ -278,22 +278,22 @@ module slp_port_dec
           entry.done  = 1'b1;
           if (entry.term != TermPcm && bin_res_i.value[0]) begin
             // a segment end with save_end stores the dependent-slice set before the trailing check
-            entry.done = 1'b0;
-            ends = 1'b1;
+            entry.done   = 1'b0;
+            segment_ends = 1'b1;
             if (entry.term == TermEndOfSlice && entry.save_end) begin
               if (job_cfg_i.save_en[SnapDep]) begin
                 save_start = 1'b1;
               end else begin
                 entry.done = 1'b1;
                 entry.status = RspAborted;
-                fail = '{valid: 1'b1, code: ErrSnapshotInvalid};
+                fail_ev = '{valid: 1'b1, code: ErrSnapshotInvalid};
               end
             end else begin
               trail_now = 1'b1;
             end
           end else if (entry.term == TermMustEnd) begin
             entry.status = RspAborted;
-            fail = '{valid: 1'b1, code: ErrTermValue};
+            fail_ev = '{valid: 1'b1, code: ErrTermValue};
           end
         end
         SynRaw: begin
@@ -306,7 +306,7 @@ module slp_port_dec
         end
       endcase
     end
-    res_idx_pop = own_result && (entry.done || ends);
+    result_idx_pop = own_result && (entry.done || segment_ends);
   end
 
   assign trail_d = trail_now || save_done;
@@ -315,23 +315,23 @@ module slp_port_dec
   slp_fifo #(
       .Width(RobW),
       .Depth(RobDepth)
-  ) u_res_idx (
+  ) u_result_idx (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (kill || job_start_i),
       .push_valid_i(own_new),
-      .push_ready_o(unused_res_idx_ready),
-      .push_data_i (rob_wr),
-      .pop_valid_o (res_idx_valid),
-      .pop_ready_i (res_idx_pop),
-      .pop_data_o  (res_idx),
-      .count_o     (unused_res_idx_count)
+      .push_ready_o(unused_result_idx_ready),
+      .push_data_i (rob_wr_idx),
+      .pop_valid_o (result_idx_valid),
+      .pop_ready_i (result_idx_pop),
+      .pop_data_o  (result_idx),
+      .count_o     (unused_result_idx_count)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < RobDepth; i++) begin
-        own_q[i] <= '0;
+        own_info_q[i] <= '0;
       end
       owner_walk_q <= 1'b0;
       outstanding_q <= '0;
@@ -341,13 +341,14 @@ module slp_port_dec
       trail_q <= trail_d && !kill;
 
       if (own_new) begin
-        own_q[rob_wr].term <= in_req.term;
-        own_q[rob_wr].save_end <= in_req.save_end;
-        own_q[rob_wr].group <= 2'd0;
-        own_q[rob_wr].group_last <= 2'(((in_req.op == SynBypass) ? in_req.count - 5'd1 : 5'd0) >> 2);
+        own_info_q[rob_wr_idx].term <= in_req.term;
+        own_info_q[rob_wr_idx].save_end <= in_req.save_end;
+        own_info_q[rob_wr_idx].group <= 2'd0;
+        own_info_q[rob_wr_idx].group_last <=
+            2'(((in_req.op == SynBypass) ? in_req.count - 5'd1 : 5'd0) >> 2);
       end
       if (own_result) begin
-        own_q[res_idx].group <= entry.group;
+        own_info_q[result_idx].group <= entry.group;
       end
 
       if (own_new) begin
@@ -382,7 +383,7 @@ module slp_port_dec
   // checks
   `SLP_ASSERT(
       own_result_has_entry,
-      bin_res_valid_i && !owner_walk_q && outstanding_q != '0 && running && !drain_i |-> res_idx_valid)
+      bin_res_valid_i && !owner_walk_q && outstanding_q != '0 && running && !drain_i |-> result_idx_valid)
   `SLP_ASSERT(own_result_not_dropped, own_result |-> !bin_res_i.dropped)
   `SLP_ASSERT(result_expected, bin_res_valid_i && running |-> outstanding_q != '0)
   `SLP_ASSERT(outstanding_no_wrap, outstanding_q != '1)

@@ -64,13 +64,13 @@ module slp_port_enc
   localparam int unsigned RobW = $clog2(RobDepth);
 
   slp_syn_req_t in_req;
-  logic rem_valid;
+  logic more_groups;
   logic [4:0] group_count;
   logic own_issue;
   logic own_new;
-  logic [RobW-1:0] rob_wr;
-  slp_syn_op_e unused_upd_op;
-  logic [15:0] upd_value;
+  logic [RobW-1:0] rob_wr_idx;
+  slp_syn_op_e unused_update_op;
+  logic [15:0] update_value;
   slp_enc_bin_t own_req;
   logic unused_running;
   logic unused_kill;
@@ -78,11 +78,11 @@ module slp_port_enc
   logic unused_req;
 
   // later bypass groups of a request already taken from the input
-  logic [15:0] rem_value_q;
-  logic [RobW-1:0] rem_idx_q;
-  logic rem_last;
+  logic [15:0] later_value_q;
+  logic [RobW-1:0] later_idx_q;
+  logic later_last;
 
-  logic bin_long;
+  logic bypass_long;
   logic term_ends;
   logic term_zero;
   logic term_save;
@@ -146,19 +146,19 @@ module slp_port_enc
       .eng_window_i        (eng_window_i),
       .eng_init_i          (1'b0),
       .stall_cause_o       (stall_cause_o),
-      .req_o               (in_req),
+      .in_req_o            (in_req),
       .running_o           (unused_running),
       .kill_o              (unused_kill),
-      .rem_valid_o         (rem_valid),
+      .more_groups_o       (more_groups),
       .group_count_o       (group_count),
       .own_ok_i            (1'b1),
       .own_req_i           (own_req),
       .own_issue_o         (own_issue),
       .own_new_o           (own_new),
-      .issue_done_i        (!bin_long && !term_ends),
+      .issue_done_i        (!bypass_long && !term_ends),
       .issue_value_i       (echo_value),
       .hold_i              (1'b0),
-      .bad_value_i         (term_zero),
+      .bad_term_i          (term_zero),
       .settled_i           (arith_idle_i),
       .save_first_i        (term_save),
       .save_start_i        (1'b0),
@@ -166,32 +166,33 @@ module slp_port_enc
       .save_done_o         (unused_save_done),
       .walk_ok_i           (1'b1),
       .walk_accept_o       (unused_walk_accept),
-      .rob_wr_o            (rob_wr),
-      .upd_valid_i         (rem_last),
-      .upd_idx_i           (rem_idx_q),
-      .upd_done_i          (1'b1),
-      .upd_status_i        (RspOk),
-      .upd_value_i         (upd_value),
-      .upd_op_o            (unused_upd_op),
-      .upd_value_o         (upd_value),
+      .rob_wr_o            (rob_wr_idx),
+      .update_valid_i      (later_last),
+      .update_idx_i        (later_idx_q),
+      .update_done_i       (1'b1),
+      .update_status_i     (RspOk),
+      .update_value_i      (update_value),
+      .update_op_o         (unused_update_op),
+      .update_value_o      (update_value),
       .end_valid_i         (own_new && term_ends),
-      .end_idx_i           (rob_wr),
+      .end_idx_i           (rob_wr_idx),
       .finish_i            (bits_done_i),
       .fail_i              ('0)
   );
 
-  assign bin_long = (in_req.op == SynBypass) && (in_req.count > 5'd4);
+  assign bypass_long = (in_req.op == SynBypass) && (in_req.count > 5'd4);
   assign term_ends = (in_req.op == SynTerminate) && (in_req.term != TermPcm) && in_req.value[0];
   assign term_save = term_ends && (in_req.term == TermEndOfSlice) && in_req.save_end;
   assign term_zero = (in_req.op == SynTerminate) && (in_req.term == TermMustEnd) && !in_req.value[0];
-  assign group_value = rem_valid ? rem_value_q[3:0] : in_req.value[3:0];
-  assign rem_last = rem_valid && own_issue && bin_req_ready_i && (group_count <= 5'd4);
+  assign group_value = more_groups ? later_value_q[3:0] : in_req.value[3:0];
+  assign later_last = more_groups && own_issue && bin_req_ready_i && (group_count <= 5'd4);
 
   // the response repeats the bins that were coded
   always_comb begin
-    logic [4:0] bits;
-    bits = (in_req.op == SynBypass || in_req.op == SynRaw) ? in_req.count : 5'd1;
-    echo_value = in_req.value & ((bits >= 5'd16) ? 16'hFFFF : 16'((17'd1 << bits) - 17'd1));
+    logic [4:0] bin_count;
+    bin_count = (in_req.op == SynBypass || in_req.op == SynRaw) ? in_req.count : 5'd1;
+    echo_value = in_req.value &
+        ((bin_count >= 5'd16) ? 16'hFFFF : 16'((17'd1 << bin_count) - 17'd1));
   end
 
   // own bin request
@@ -202,7 +203,7 @@ module slp_port_enc
     own_req.term = in_req.term;
     own_req.raw_align = in_req.align;
     own_req.raw_reinit = in_req.reinit;
-    if (rem_valid || in_req.op == SynBypass) begin
+    if (more_groups || in_req.op == SynBypass) begin
       own_req.kind  = BinBypass;
       own_req.count = (group_count > 5'd4) ? 5'd4 : group_count;
       own_req.value = {12'd0, group_value & 4'((5'd1 << own_req.count) - 5'd1)};
@@ -229,18 +230,18 @@ module slp_port_enc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rem_value_q <= '0;
-      rem_idx_q   <= '0;
+      later_value_q <= '0;
+      later_idx_q   <= '0;
     end else if (own_issue && bin_req_ready_i) begin
-      rem_value_q <= rem_valid ? (rem_value_q >> 4) : (in_req.value >> 4);
+      later_value_q <= more_groups ? (later_value_q >> 4) : (in_req.value >> 4);
       if (own_new) begin
-        rem_idx_q <= rob_wr;
+        later_idx_q <= rob_wr_idx;
       end
     end
   end
 
   assign unused_req = ^{in_req.tag, in_req.unit, in_req.resid, in_req.abort_code, in_req.snap,
-                        unused_running, unused_kill, unused_walk_accept, unused_upd_op,
+                        unused_running, unused_kill, unused_walk_accept, unused_update_op,
                         unused_save_done};
 
 endmodule

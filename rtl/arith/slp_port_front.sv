@@ -58,10 +58,10 @@ module slp_port_front
     input logic eng_window_i,
     input logic eng_init_i,
     output slp_stall_t stall_cause_o,
-    output slp_syn_req_t req_o,
+    output slp_syn_req_t in_req_o,
     output logic running_o,
     output logic kill_o,
-    output logic rem_valid_o,
+    output logic more_groups_o,
     output logic [4:0] group_count_o,
     input logic own_ok_i,
     input logic [BinReqW-1:0] own_req_i,
@@ -70,7 +70,7 @@ module slp_port_front
     input logic issue_done_i,
     input logic [15:0] issue_value_i,
     input logic hold_i,
-    input logic bad_value_i,
+    input logic bad_term_i,
     input logic settled_i,
     input logic save_first_i,
     input logic save_start_i,
@@ -79,13 +79,13 @@ module slp_port_front
     input logic walk_ok_i,
     output logic walk_accept_o,
     output logic [RobW-1:0] rob_wr_o,
-    input logic upd_valid_i,
-    input logic [RobW-1:0] upd_idx_i,
-    input logic upd_done_i,
-    input slp_rsp_status_e upd_status_i,
-    input logic [15:0] upd_value_i,
-    output slp_syn_op_e upd_op_o,
-    output logic [15:0] upd_value_o,
+    input logic update_valid_i,
+    input logic [RobW-1:0] update_idx_i,
+    input logic update_done_i,
+    input slp_rsp_status_e update_status_i,
+    input logic [15:0] update_value_i,
+    output slp_syn_op_e update_op_o,
+    output logic [15:0] update_value_o,
     input logic end_valid_i,
     input logic [RobW-1:0] end_idx_i,
     input logic finish_i,
@@ -189,10 +189,10 @@ module slp_port_front
   logic save_done;
 
   // later bypass groups of a request already taken from the input
-  logic rem_valid_q;
-  logic rem_valid_d;
-  logic [4:0] rem_count_q;
-  logic [4:0] rem_count_d;
+  logic more_groups_q;
+  logic more_groups_d;
+  logic [4:0] bins_left_q;
+  logic [4:0] bins_left_d;
   logic [4:0] group_take;
   logic [ResidDepth:0] resid_open_q;
 
@@ -201,7 +201,7 @@ module slp_port_front
   rob_push_t rob_push_entry;
   logic rob_free;
   logic rob_empty;
-  logic [RobW-1:0] rob_wr;
+  logic [RobW-1:0] rob_wr_idx;
   logic job_finish;
 
   // control
@@ -266,7 +266,7 @@ module slp_port_front
 
   assign bin_op = in_req.op inside {SynRegular, SynBypass, SynTerminate, SynRaw};
   assign bin_total = (in_req.op == SynBypass) ? in_req.count : 5'd1;
-  assign group_count = rem_valid_q ? rem_count_q : bin_total;
+  assign group_count = more_groups_q ? bins_left_q : bin_total;
   assign group_take = (group_count > 5'd4) ? 5'd4 : group_count;
 
   // issue stage
@@ -284,8 +284,8 @@ module slp_port_front
     rob_push_entry.op = in_req.op;
     rob_push_entry.done = 1'b1;
     rob_push_entry.status = RspAborted;
-    rem_valid_d = rem_valid_q;
-    rem_count_d = rem_count_q;
+    more_groups_d = more_groups_q;
+    bins_left_d = bins_left_q;
     own_issue = 1'b0;
     own_new = 1'b0;
     done_idx_push = 1'b0;
@@ -304,17 +304,17 @@ module slp_port_front
         rob_push_entry.status = drain_i ? RspAborted : RspOk;
       end
     end else if (drain_i) begin
-      rem_valid_d = 1'b0;
+      more_groups_d = 1'b0;
       if (in_valid && rob_free) begin
         in_pop   = 1'b1;
         rob_push = 1'b1;
       end
-    end else if (rem_valid_q) begin
+    end else if (more_groups_q) begin
       // later bypass groups of the request in flight
       own_issue = running && own_ok_i && snap_idle;
       if (own_issue && bin_req_ready_i) begin
-        rem_count_d = rem_count_q - group_take;
-        rem_valid_d = (rem_count_q > 5'd4);
+        bins_left_d   = bins_left_q - group_take;
+        more_groups_d = (bins_left_q > 5'd4);
       end
     end else if (in_valid) begin
       unique case (state_q)
@@ -353,7 +353,7 @@ module slp_port_front
               rob_push = 1'b1;
               err_d = '{valid: 1'b1, code: ErrRequest};
             end
-          end else if (bad_value_i) begin
+          end else if (bad_term_i) begin
             if (rob_free && resid_open_q == '0) begin
               in_pop = 1'b1;
               rob_push = 1'b1;
@@ -381,8 +381,8 @@ module slp_port_front
               rob_push_entry.done = issue_done_i;
               rob_push_entry.status = RspOk;
               rob_push_entry.value = issue_value_i;
-              rem_valid_d = (bin_total > 5'd4);
-              rem_count_d = bin_total - 5'd4;
+              more_groups_d = (bin_total > 5'd4);
+              bins_left_d = bin_total - 5'd4;
             end
           end else if (in_req.op == SynUnit) begin
             if (is_hevc) begin
@@ -464,14 +464,14 @@ module slp_port_front
       .push_value_i    (rob_push_entry.value),
       .free_o          (rob_free),
       .empty_o         (rob_empty),
-      .wr_idx_o        (rob_wr),
-      .upd_valid_i     (upd_valid_i),
-      .upd_idx_i       (upd_idx_i),
-      .upd_done_i      (upd_done_i),
-      .upd_status_i    (upd_status_i),
-      .upd_value_i     (upd_value_i),
-      .upd_op_o        (upd_op_o),
-      .upd_value_o     (upd_value_o),
+      .wr_idx_o        (rob_wr_idx),
+      .update_valid_i  (update_valid_i),
+      .update_idx_i    (update_idx_i),
+      .update_done_i   (update_done_i),
+      .update_status_i (update_status_i),
+      .update_value_i  (update_value_i),
+      .update_op_o     (update_op_o),
+      .update_value_o  (update_value_o),
       .snap_done_i     (snap_done && snap_owed_q),
       .snap_idx_i      (snap_idx_q),
       .block_push_i    (done_idx_push),
@@ -541,15 +541,15 @@ module slp_port_front
       err_q <= '0;
       end_idx_q <= '0;
       blocks_q <= '0;
-      rem_valid_q <= 1'b0;
-      rem_count_q <= '0;
+      more_groups_q <= 1'b0;
+      bins_left_q <= '0;
       resid_open_q <= '0;
     end else begin
       begin_q <= begin_d;
       err_q <= fail_i.valid ? fail_i : err_d;
       job_end_q <= job_end_d;
-      rem_valid_q <= rem_valid_d && !kill;
-      rem_count_q <= rem_count_d;
+      more_groups_q <= more_groups_d && !kill;
+      bins_left_q <= bins_left_d;
       state_q <= state_d;
       if (save_done) begin
         end_idx_q <= snap_idx_q;
@@ -609,7 +609,7 @@ module slp_port_front
           if (snap_start || save_start_i) begin
             snap_phase_q <= SnapOffer;
             snap_kind_q  <= save_start_i ? SnapDep : snap_start_kind;
-            snap_idx_q   <= save_start_i ? save_idx_i : rob_wr;
+            snap_idx_q   <= save_start_i ? save_idx_i : rob_wr_idx;
             snap_owed_q  <= snap_start_owed;
             snap_end_q   <= save_start_i;
             snap_first_q <= snap_start_first;
@@ -675,20 +675,20 @@ module slp_port_front
   assign save_done_o = save_done;
   assign err_o = err_q;
   assign blocks_o = blocks_q;
-  assign req_o = in_req;
+  assign in_req_o = in_req;
   assign running_o = running;
   assign kill_o = kill;
-  assign rem_valid_o = rem_valid_q;
+  assign more_groups_o = more_groups_q;
   assign group_count_o = group_count;
   assign own_issue_o = own_issue;
   assign own_new_o = own_new;
   assign walk_accept_o = walk_grant && bin_req_ready_i && walk_valid;
-  assign rob_wr_o = rob_wr;
+  assign rob_wr_o = rob_wr_idx;
 
-  assign idle_o = !in_valid && !rem_valid_q && rob_empty && !syn_rsp_valid_o &&
+  assign idle_o = !in_valid && !more_groups_q && rob_empty && !syn_rsp_valid_o &&
       (state_q != JobStarting) && snap_idle;
   assign wait_o = running &&
-      ((syn_rsp_valid_o && !syn_rsp_ready_i) || (!in_valid && !rem_valid_q && rob_empty));
+      ((syn_rsp_valid_o && !syn_rsp_ready_i) || (!in_valid && !more_groups_q && rob_empty));
 
   // checks
   `SLP_ASSERT(

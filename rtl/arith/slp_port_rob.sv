@@ -17,13 +17,13 @@ module slp_port_rob
     output logic free_o,
     output logic empty_o,
     output logic [RobW-1:0] wr_idx_o,
-    input logic upd_valid_i,
-    input logic [RobW-1:0] upd_idx_i,
-    input logic upd_done_i,
-    input slp_rsp_status_e upd_status_i,
-    input logic [15:0] upd_value_i,
-    output slp_syn_op_e upd_op_o,
-    output logic [15:0] upd_value_o,
+    input logic update_valid_i,
+    input logic [RobW-1:0] update_idx_i,
+    input logic update_done_i,
+    input slp_rsp_status_e update_status_i,
+    input logic [15:0] update_value_i,
+    output slp_syn_op_e update_op_o,
+    output logic [15:0] update_value_o,
     input logic snap_done_i,
     input logic [RobW-1:0] snap_idx_i,
     input logic block_push_i,
@@ -61,10 +61,10 @@ module slp_port_rob
   logic [RobCountW-1:0] rob_count_q;
   logic rob_pop;
 
-  logic out_valid_q;
-  logic out_fresh_q;
+  logic rsp_valid_q;
+  logic rsp_fresh_q;
   logic rsp_held;
-  slp_syn_rsp_t out_q;
+  slp_syn_rsp_t rsp_q;
 
   logic done_idx_valid;
   logic [RobW-1:0] done_idx;
@@ -93,10 +93,10 @@ module slp_port_rob
     end
 
     // results completed by the variant
-    if (upd_valid_i) begin
-      rob_d[upd_idx_i].done   = upd_done_i;
-      rob_d[upd_idx_i].status = upd_status_i;
-      rob_d[upd_idx_i].value  = upd_value_i;
+    if (update_valid_i) begin
+      rob_d[update_idx_i].done   = update_done_i;
+      rob_d[update_idx_i].status = update_status_i;
+      rob_d[update_idx_i].value  = update_value_i;
     end
 
     // snapshot copy complete
@@ -142,7 +142,7 @@ module slp_port_rob
     end
   end
 
-  assign rob_pop = rob_q[rob_rd_q].done && (rob_count_q != '0) && (!out_valid_q || syn_rsp_ready_i);
+  assign rob_pop = rob_q[rob_rd_q].done && (rob_count_q != '0) && (!rsp_valid_q || syn_rsp_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,24 +169,24 @@ module slp_port_rob
   // response output
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-      out_fresh_q <= 1'b0;
-      out_q <= '0;
+      rsp_valid_q <= 1'b0;
+      rsp_fresh_q <= 1'b0;
+      rsp_q <= '0;
     end else begin
-      out_fresh_q <= rob_pop;
+      rsp_fresh_q <= rob_pop;
       if (rob_pop) begin
-        out_valid_q <= 1'b1;
-        out_q.op <= rob_q[rob_rd_q].op;
-        out_q.status <= drain_i ? RspAborted : rob_q[rob_rd_q].status;
-        out_q.value <= rob_q[rob_rd_q].value;
-        out_q.cbf <= rob_q[rob_rd_q].cbf;
-        out_q.sb_count <= rob_q[rob_rd_q].sb_count;
+        rsp_valid_q <= 1'b1;
+        rsp_q.op <= rob_q[rob_rd_q].op;
+        rsp_q.status <= drain_i ? RspAborted : rob_q[rob_rd_q].status;
+        rsp_q.value <= rob_q[rob_rd_q].value;
+        rsp_q.cbf <= rob_q[rob_rd_q].cbf;
+        rsp_q.sb_count <= rob_q[rob_rd_q].sb_count;
       end else begin
         if (syn_rsp_ready_i) begin
-          out_valid_q <= 1'b0;
+          rsp_valid_q <= 1'b0;
         end
-        if (drain_i && out_fresh_q) begin
-          out_q.status <= RspAborted;
+        if (drain_i && rsp_fresh_q) begin
+          rsp_q.status <= RspAborted;
         end
       end
     end
@@ -195,20 +195,20 @@ module slp_port_rob
   // a response loaded in the cycle before the drain is first shown in it, so it leaves as
   // RspAborted; only a response shown before the drain keeps its status
   always_comb begin
-    syn_rsp_o = out_q;
-    if (drain_i && out_fresh_q) begin
+    syn_rsp_o = rsp_q;
+    if (drain_i && rsp_fresh_q) begin
       syn_rsp_o.status = RspAborted;
     end
   end
 
-  assign syn_rsp_valid_o = out_valid_q;
-  assign rsp_held = out_valid_q && !syn_rsp_ready_i;
+  assign syn_rsp_valid_o = rsp_valid_q;
+  assign rsp_held = rsp_valid_q && !syn_rsp_ready_i;
 
   assign free_o = (rob_count_q != RobCountW'(RobDepth));
   assign empty_o = (rob_count_q == '0);
   assign wr_idx_o = rob_wr_q;
-  assign upd_op_o = rob_q[upd_idx_i].op;
-  assign upd_value_o = rob_q[upd_idx_i].value;
+  assign update_op_o = rob_q[update_idx_i].op;
+  assign update_value_o = rob_q[update_idx_i].value;
 
   // checks
   `SLP_ASSERT_HANDSHAKE(syn_rsp, syn_rsp_valid_o, syn_rsp_ready_i, syn_rsp_o)
@@ -216,7 +216,7 @@ module slp_port_rob
                                      |-> syn_rsp_o.status == RspAborted)
   `SLP_ASSERT(rob_in_range, rob_count_q <= RobCountW'(RobDepth))
   `SLP_ASSERT(done_has_block, block_done_i && !drain_i |-> done_idx_valid)
-  `SLP_ASSERT(update_owed, upd_valid_i |-> rob_count_q != '0)
+  `SLP_ASSERT(update_owed, update_valid_i |-> rob_count_q != '0)
   `SLP_ASSERT_KNOWN(rsp_valid_known, syn_rsp_valid_o)
 
 endmodule

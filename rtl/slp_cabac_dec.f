@@ -37,6 +37,7 @@ rtl/arith/slp_port_dec.sv
 rtl/avc/slp_avc_pkg.sv
 rtl/avc/slp_avc_cbf.sv
 rtl/avc/slp_avc_dec_req.sv
+rtl/avc/slp_avc_dec_desc.sv
 rtl/avc/slp_avc_dec.sv
 rtl/nbr/slp_nbr.sv
 rtl/hevc/slp_hevc_pkg.sv

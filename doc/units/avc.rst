@@ -91,8 +91,10 @@ costs its prefix groups, one dropped group and the sign.
 The walk state, the result decoding and the record output are in
 ``slp_avc_dec``. The engine request of each state, with its significance,
 last and level contexts and its queue entry, is built by
-``slp_avc_dec_req``, which has no state of its own. The walk states and the
-queue entry type are in ``slp_avc_pkg``.
+``slp_avc_dec_req``, which has no state of its own. The queue of requests in
+flight, with its head register and its registered occupancy flags, is
+``slp_avc_dec_desc``. The walk states and the queue entry type are in
+``slp_avc_pkg``.
 
 .. list-table::
    :header-rows: 1

@@ -102,17 +102,8 @@ module slp_avc_dec
   logic [DescCountW-1:0] desc_count;
   logic desc_room;
   logic desc_clear;
-  logic desc_valid_q;
-  slp_avc_desc_t desc_head_q;
-  logic [DescCountW-1:0] desc_count_q;
-  logic [DescCountW-1:0] desc_count_d;
-  logic desc_at_most_one_q;
-  logic desc_two_q;
-  logic body_push;
-  logic body_room;
-  logic body_valid;
-  slp_avc_desc_t body_head;
-  logic [DescCountW-1:0] body_count;
+  logic desc_at_most_one;
+  logic desc_exactly_two;
 
   logic take_block;
   logic accept;
@@ -335,7 +326,7 @@ module slp_avc_dec
 
   // The request for list index pos_q is sent once the result two requests back is in
   // (the flag for pos_q 1). Only the previous request may then be in flight.
-  assign anchor_known = desc_at_most_one_q || (desc_two_q && result_take);
+  assign anchor_known = desc_at_most_one || (desc_exactly_two && result_take);
   assign cbf_zero = (pos_q == 4'd1) && (store_cbf ? !bin_res_i.value[0] : !cbf_q);
 
   always_comb begin
@@ -571,55 +562,23 @@ module slp_avc_dec
   end
 
   // requests in flight
-  // The head descriptor sits in a register ahead of the queue, and the occupancy that the
-  // anchor check needs is kept as flags, because both steer the next request and neither the
-  // queue's read mux nor the count compare fit in front of the context read.
   assign desc_clear = job_start_i || abort_i || halt_q;
-  assign desc_valid = desc_valid_q;
-  assign desc_head = desc_head_q;
-  assign desc_count = desc_count_q;
-  assign desc_room = (desc_count_q != DescCountW'(DescDepth));
-  assign body_push = desc_push && desc_valid_q && !(result_take && !body_valid);
-  assign desc_count_d = desc_count_q + DescCountW'(desc_push) - DescCountW'(result_take);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      desc_valid_q <= 1'b0;
-      desc_head_q <= '0;
-      desc_count_q <= '0;
-      desc_at_most_one_q <= 1'b1;
-      desc_two_q <= 1'b0;
-    end else if (desc_clear) begin
-      desc_valid_q <= 1'b0;
-      desc_count_q <= '0;
-      desc_at_most_one_q <= 1'b1;
-      desc_two_q <= 1'b0;
-    end else begin
-      desc_count_q <= desc_count_d;
-      desc_at_most_one_q <= (desc_count_d <= DescCountW'(1));
-      desc_two_q <= (desc_count_d == DescCountW'(2));
-      if (result_take || !desc_valid_q) begin
-        desc_valid_q <= body_valid || desc_push;
-        desc_head_q  <= body_valid ? body_head : desc_in;
-      end
-    end
-  end
-
-  // the body keeps one spare entry to stay a power of two deep
-  slp_fifo #(
-      .Width($bits(slp_avc_desc_t)),
+  slp_avc_dec_desc #(
       .Depth(DescDepth)
   ) u_desc (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (desc_clear),
-      .push_valid_i(body_push),
-      .push_ready_o(body_room),
-      .push_data_i (desc_in),
-      .pop_valid_o (body_valid),
-      .pop_ready_i (result_take && body_valid),
-      .pop_data_o  (body_head),
-      .count_o     (body_count)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (desc_clear),
+      .push_i       (desc_push),
+      .push_desc_i  (desc_in),
+      .pop_i        (result_take),
+      .head_valid_o (desc_valid),
+      .head_o       (desc_head),
+      .count_o      (desc_count),
+      .room_o       (desc_room),
+      .at_most_one_o(desc_at_most_one),
+      .exactly_two_o(desc_exactly_two)
   );
 
   // records
@@ -688,11 +647,6 @@ module slp_avc_dec
       result_take && desc_head.kind == DescUnary && !bin_res_i.dropped |-> prefix_q == 4'(AvcPrefixMax))
   `SLP_ASSERT(one_map_end, map_ends |-> !map_ended_q)
   `SLP_ASSERT(map_in_list, sig_result |-> desc_head.slot < last_idx_q)
-  `SLP_ASSERT(desc_head_first, !desc_valid_q |-> !body_valid)
-  `SLP_ASSERT(desc_count_sum, desc_count_q == DescCountW'(desc_valid_q) + body_count)
-  `SLP_ASSERT(desc_body_room, body_push |-> body_room)
-  `SLP_ASSERT(desc_few_count, desc_at_most_one_q == (desc_count_q <= DescCountW'(1)))
-  `SLP_ASSERT(desc_two_count, desc_two_q == (desc_count_q == DescCountW'(2)))
   `SLP_ASSERT(block_in_idle, take_block |-> state_q == WalkIdle || done)
   `SLP_ASSERT_KNOWN(rec_valid_known, rec_valid_o)
 

@@ -8,6 +8,7 @@ rtl/common/model/fakeram7_256x32.sv
 rtl/avc/slp_avc_pkg.sv
 rtl/avc/slp_avc_cbf.sv
 rtl/avc/slp_avc_dec_req.sv
+rtl/avc/slp_avc_dec_desc.sv
 rtl/avc/slp_avc_dec.sv
 rtl/avc/slp_avc_enc.sv
 rtl/nbr/slp_nbr.sv

@@ -225,7 +225,7 @@ Results
      - data
      - killed by ``unit-axi``
    * - M31
-     - ``slp_port_front``
+     - ``slp_port_snap``
      - control
      - killed by ``unit-port``
 
@@ -276,6 +276,11 @@ that file.
 Every row's line number was brought up to date. This matters for M04 and
 M22, whose text also appears elsewhere in their old files, where the nearest
 match would have been a different statement (a reset branch).
+
+Later renaming of the signals of the H.264 walks, the syntax port and the
+arithmetic engines changed the text of M13 and M28, and M31 moved with the
+snapshot copy into ``slp_port_snap``. Each of these rows still plants the
+same fault on the renamed or moved line.
 
 M31 was drawn to bring the table back to thirty rows, with the seed text
 ``slipway-cabac mutants, second draw``::

@@ -19,7 +19,10 @@ two have in common. The variant files keep only what differs.
      - Contents
    * - ``slp_port_front``
      - input queue, request checks, job states, issue stage, residual
-       queue, bin request multiplexer, stall cause, snapshot copy
+       queue, bin request multiplexer, stall cause
+   * - ``slp_port_snap``
+     - offer of a snapshot copy to the context store, the copy until its
+       last beat, the dependent-slice save before a terminate bin
    * - ``slp_port_rob``
      - reorder buffer, queue of the entries of open residual blocks,
        response register, abort of owed responses on a drain

@@ -335,7 +335,7 @@ module port_dec_props
       if (snap_offer_q) begin
         assert (snap_valid || abort_i || drain_i);
       end
-      if (u_port.u_front.snap_phase_q != '0) begin
+      if (u_port.u_front.u_snap.phase_q != '0) begin
         assert (!own_take && !walk_take);
       end
 

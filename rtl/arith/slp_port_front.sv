@@ -97,12 +97,6 @@ module slp_port_front
   localparam int unsigned InDepth = 2;
   localparam int unsigned ResidDepth = 4;
 
-  typedef enum logic [1:0] {
-    SnapNone,
-    SnapOffer,
-    SnapCopy
-  } snap_phase_e;
-
   typedef enum logic [2:0] {
     JobIdle,
     JobStarting,
@@ -172,21 +166,16 @@ module slp_port_front
   logic [RobW-1:0] end_idx_q;
   logic [15:0] blocks_q;
 
-  // snapshot copy: offered to the context store, then held until its last beat is sent
-  snap_phase_e snap_phase_q;
-  slp_snap_e snap_kind_q;
-  logic [RobW-1:0] snap_idx_q;
-  logic snap_owed_q;
-  logic snap_end_q;
-  logic snap_first_q;
-  logic end_saved_q;
+  // snapshot copy
   logic snap_idle;
   logic snap_start;
   logic snap_start_owed;
   logic snap_start_first;
   slp_snap_e snap_start_kind;
-  logic snap_done;
+  logic snap_owed_done;
   logic save_done;
+  logic [RobW-1:0] snap_idx;
+  logic end_saved;
 
   // later bypass groups of a request already taken from the input
   logic more_groups_q;
@@ -359,7 +348,7 @@ module slp_port_front
               rob_push = 1'b1;
               err_d = '{valid: 1'b1, code: ErrTermValue};
             end
-          end else if (save_first_i && !end_saved_q) begin
+          end else if (save_first_i && !end_saved) begin
             // the dependent-slice set is saved before the terminate bin that ends the job
             if (rob_free && resid_open_q == '0 && settled_i) begin
               if (job_cfg_i.save_en[SnapDep]) begin
@@ -472,8 +461,8 @@ module slp_port_front
       .update_value_i  (update_value_i),
       .update_op_o     (update_op_o),
       .update_value_o  (update_value_o),
-      .snap_done_i     (snap_done && snap_owed_q),
-      .snap_idx_i      (snap_idx_q),
+      .snap_done_i     (snap_owed_done),
+      .snap_idx_i      (snap_idx),
       .block_push_i    (done_idx_push),
       .block_done_i    (walk_done && running),
       .block_cbf_i     (walk_done_cbf),
@@ -552,7 +541,7 @@ module slp_port_front
       bins_left_q <= bins_left_d;
       state_q <= state_d;
       if (save_done) begin
-        end_idx_q <= snap_idx_q;
+        end_idx_q <= snap_idx;
       end else if (end_valid_i) begin
         end_idx_q <= end_idx_i;
       end
@@ -590,63 +579,32 @@ module slp_port_front
   end
 
   // snapshot copy
-  assign snap_idle = (snap_phase_q == SnapNone);
-  assign snap_done = (snap_phase_q == SnapCopy) && !snap_busy_i && !kill;
-  assign save_done = snap_done && snap_end_q && running;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snap_phase_q <= SnapNone;
-      snap_kind_q  <= SnapWpp;
-      snap_idx_q   <= '0;
-      snap_owed_q  <= 1'b0;
-      snap_end_q   <= 1'b0;
-      snap_first_q <= 1'b0;
-      end_saved_q  <= 1'b0;
-    end else begin
-      unique case (snap_phase_q)
-        SnapNone: begin
-          if (snap_start || save_start_i) begin
-            snap_phase_q <= SnapOffer;
-            snap_kind_q  <= save_start_i ? SnapDep : snap_start_kind;
-            snap_idx_q   <= save_start_i ? save_idx_i : rob_wr_idx;
-            snap_owed_q  <= snap_start_owed;
-            snap_end_q   <= save_start_i;
-            snap_first_q <= snap_start_first;
-          end
-        end
-        SnapOffer: begin
-          // an offer not yet taken is withdrawn on abort or drain
-          if (kill) begin
-            snap_phase_q <= SnapNone;
-          end else if (snap_ready_i) begin
-            snap_phase_q <= SnapCopy;
-          end
-        end
-        default: begin
-          // a copy that has started always completes
-          if (!snap_busy_i) begin
-            snap_phase_q <= SnapNone;
-          end
-        end
-      endcase
-      if (kill) begin
-        snap_owed_q  <= 1'b0;
-        snap_end_q   <= 1'b0;
-        snap_first_q <= 1'b0;
-      end
-
-      if (snap_done && snap_first_q) begin
-        end_saved_q <= 1'b1;
-      end
-      if (own_new || kill || job_start_i) begin
-        end_saved_q <= 1'b0;
-      end
-    end
-  end
-
-  assign snap_valid_o = (snap_phase_q == SnapOffer);
-  assign snap_kind_o  = snap_kind_q;
+  slp_port_snap #(
+      .RobW(RobW)
+  ) u_snap (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_start_i  (job_start_i),
+      .running_i    (running),
+      .kill_i       (kill),
+      .own_new_i    (own_new),
+      .start_i      (snap_start),
+      .start_kind_i (snap_start_kind),
+      .start_owed_i (snap_start_owed),
+      .start_first_i(snap_start_first),
+      .start_idx_i  (rob_wr_idx),
+      .save_start_i (save_start_i),
+      .save_idx_i   (save_idx_i),
+      .snap_valid_o (snap_valid_o),
+      .snap_kind_o  (snap_kind_o),
+      .snap_ready_i (snap_ready_i),
+      .snap_busy_i  (snap_busy_i),
+      .idle_o       (snap_idle),
+      .owed_done_o  (snap_owed_done),
+      .save_done_o  (save_done),
+      .idx_o        (snap_idx),
+      .end_saved_o  (end_saved)
+  );
 
   // stall cause of the cycle, first match wins
   always_comb begin
@@ -701,8 +659,6 @@ module slp_port_front
   `SLP_ASSERT(snap_hold, snap_valid_o && !snap_ready_i |=> snap_valid_o || abort_i || drain_i)
   `SLP_ASSERT(snap_kind_stable, snap_valid_o && !snap_ready_i |=> $stable(snap_kind_o)
                                 || !snap_valid_o)
-  `SLP_ASSERT(snap_one_at_a_time, !(snap_start && save_start_i))
-  `SLP_ASSERT(save_after_terminate, save_start_i |-> snap_idle && running)
   `SLP_ASSERT(no_issue_while_snap, !snap_idle |-> !own_issue && !walk_accept_o)
   `SLP_ASSERT(stall_one_cause, job_active_i ? $onehot(stall_cause_o) : (stall_cause_o == '0))
   `SLP_ASSERT_KNOWN(bin_valid_known, bin_req_valid_o)

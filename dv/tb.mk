@@ -31,6 +31,7 @@ TB_FILES := \
 	dv/tests/slp_test_perf_avc.sv \
 	dv/tests/slp_test_bursts.sv \
 	dv/tests/slp_test_cover.sv \
+	dv/tests/slp_test_review.sv \
 	dv/tb/tb_top.sv
 TB_INCS := +incdir+rtl/include +incdir+dv/model +incdir+dv/tb
 TB_C := dv/tb/slp_regs_dpi.c
@@ -59,6 +60,9 @@ TB_TESTS_enc := $(TB_TESTS_BOTH) enc_random enc_roundtrip enc_capacity enc_recor
 TB_TESTS_dec += perf_avc_dec
 TB_TESTS_enc += perf_avc_enc
 TB_TESTS_enc += enc_term_value
+TB_TESTS_dec += wdog_skip_slice count_blocks count_terminates axi_error_pairs err_prefetch_unbegun \
+	err_stop_bit
+TB_TESTS_enc += wdog_skip_slice count_blocks count_terminates axi_error_pairs err_prefetch_unbegun
 
 # the regular list runs a tenth of the corruption campaign; make corrupt runs all of it
 TB_ARGS_corrupt ?= +JOBS=100

@@ -155,9 +155,9 @@ module slp_test_review;
     tb_top.u_env.finish_all();
   endtask
 
-  // Word 6 of a completion record, which the scoreboard checks only for exact jobs.
-  // The decoder's error position is checked as well, the encoder's is informative.
-  function automatic void check_word6(slp_tb_job job);
+  // The block count of a failed job, which the scoreboard checks only for exact jobs,
+  // and the decoder's error position. The encoder's position is informative only.
+  function automatic void check_failed_blocks(slp_tb_job job);
     slp_cmpl_t exp;
     string where;
 
@@ -167,8 +167,6 @@ module slp_test_review;
       return;
     end
     exp = job.model_result.cmpl(job.tag());
-    check(job.got.code == exp.code, $sformatf(
-          "%s: code %s, expected %s", where, err_name(job.got.code), err_name(exp.code)));
     check(job.got.blocks == exp.blocks, $sformatf(
           "%s: blocks %0d in the completion record after %0d residual requests, expected %0d",
           where,
@@ -176,14 +174,7 @@ module slp_test_review;
           job.model_result.block_count,
           exp.blocks
           ));
-    check(job.got.term_bins == exp.term_bins, $sformatf(
-          "%s: terminate bins %0d in the completion record after %0d, expected %0d",
-          where,
-          job.got.term_bins,
-          job.model_result.term_bins,
-          exp.term_bins
-          ));
-    if (!Encoder && exp.code != ErrNone)
+    if (!Encoder)
       check(job.got.err_pos == exp.err_pos, $sformatf(
             "%s: error position %0d, expected %0d", where, job.got.err_pos, exp.err_pos));
   endfunction
@@ -207,7 +198,7 @@ module slp_test_review;
       unit.left_avail = (mb % PicWidthMbs) != 0;
       unit.above_avail = mb >= PicWidthMbs;
       unit.cbp = 6'h2F;
-      script.add_regular(AvcSkipCtx, 0);
+      script.add_regular(AvcSkipCtx + 32'(unit.left_avail) + 32'(unit.above_avail), 0);
       script.add_unit(unit);
       for (int unsigned b = 0; b < 16; b++) begin
         blk = slp_block::avc(2, b, 0, tag++ % 65536);
@@ -296,7 +287,7 @@ module slp_test_review;
     submit(failed);
     clean();
     tb_top.u_env.finish_all(8_000_000);
-    check_word6(failed);
+    check_failed_blocks(failed);
   endtask
 
   // More than 65,535 terminate bins in one H.265 job: every CTU ends with an

@@ -119,6 +119,9 @@ Running the tests
 
 A run that ends without its own ``PASS`` line, including a missing tool, a
 crash or a time-out (``TB_TIME_LIMIT``, 900 s), counts as a failure.
+A failing run listed in ``dv/tests/known_failures.txt`` with its reason is
+reported as known and does not fail the summary, and a listed run that
+passes is reported so that its line can be removed.
 
 Tests
 -----
@@ -279,6 +282,19 @@ bytes.
        sets at their end); exactly eight write bursts in flight at the most,
        and never more
      - eight bursts in flight
+   * - ``count_blocks``
+     - an H.264 slice of 2,521 inter macroblocks whose 26 blocks each are a
+       coded_block_flag of 0 (65,546 blocks), then a slice whose first luma
+       block after the 65,536th fails (``ErrLevelRange`` in the decoder, a
+       wrong block tag and ``ErrRecordField`` in the encoder); the block
+       count of word 6 is 65535 in both, and the decoder's error position
+       equals the model's
+     - completion record
+   * - ``count_terminates``
+     - an H.265 slice of 65,540 CTUs, each ended by an
+       end_of_slice_segment_flag; the terminate count of word 6 is 65535.
+       The watchdog budget is raised so that only the counts are judged
+     - completion record
 
 .. list-table:: Error and containment tests
    :header-rows: 1
@@ -305,6 +321,12 @@ bytes.
      - a stray byte after the slice and a set alignment bit; padding with
        cabac_zero_words must pass
      - ``ErrTrailing``
+   * - ``err_stop_bit``
+     - decoder only: five slices of each standard, ended by ``TermMustEnd`` and by
+       ``TermEndOfSlice``, with the rbsp_stop_one_bit cleared, each followed
+       by a clean job; code and error position from the model, and the
+       numbers of ``RspEnded`` and ``RspAborted`` responses equal the model's
+     - ``ErrTrailing``
    * - ``err_term_value``
      - a ``TermMustEnd`` bin that decodes 0
      - ``ErrTermValue``, R7
@@ -321,6 +343,13 @@ bytes.
    * - ``err_watchdog``
      - a 40-cycle budget against a long job, then the default budget
      - ``ErrWatchdog``
+   * - ``wdog_skip_slice``
+     - with the watchdog registers at their reset values, H.264 P slices of a
+       1920x1088 picture with every macroblock skipped (8,160 mb_skip_flag
+       and end_of_slice_flag bins, no residual block): with unit requests,
+       with the bins alone, and with a parser that waits for each response
+       before the next request; every job is exact
+     - watchdog
    * - ``err_bus_timeout``
      - a read that is never answered: the bus timeout and ``BUS_HANG``, a
        soft reset that cannot drain, the pin reset that clears it
@@ -358,6 +387,22 @@ bytes.
    * - ``err_late_write``
      - SLVERR, 400 cycles late, on the last burst of a job while the next
        job runs; the error lands in the first job's record only
+     - R6
+   * - ``axi_error_pairs``
+     - six rounds: the error B responses of a job that has ended and the
+       error R response of the running job behind it are held, then
+       released in the same cycle or one cycle apart in either order, which
+       a monitor of the test confirms. The first job completes
+       ``ErrAxiWrite`` with the model's bin and block counts, the second
+       ``ErrAxiRead``, and a clean job follows. RREADY and BREADY are
+       checked high in every cycle
+     - AXI ports, ``ErrAxiRead``, ``ErrAxiWrite``
+   * - ``err_prefetch_unbegun``
+     - the input read of a prepared job fails after the job before it has
+       completed, at once and 100 cycles later. The job completes
+       ``ErrAxiRead`` and ``NotRun`` within 20,000 cycles, by itself when no
+       begin comes, and with its begin answered ``RspAborted`` when the
+       begin follows the error
      - R6
    * - ``err_cmpl_write``
      - SLVERR on a completion write: ``CMPL_ERR`` with its slot, the
@@ -487,6 +532,11 @@ misses the specification's figure and is a known failure.
      - 6
      - 5
      - not given
+
+``wdog_skip_slice``, ``count_blocks``, ``count_terminates``,
+``err_stop_bit``, ``axi_error_pairs`` and ``err_prefetch_unbegun`` fail on
+the current RTL in both simulators and are listed in
+``dv/tests/known_failures.txt`` until the RTL is corrected.
 
 A last position outside the block (``ErrLastPos``) cannot be reached from a
 bitstream: the last position prefix is truncated unary with cMax

@@ -98,11 +98,13 @@ module slp_tb_axi_mem
 
   // saved-set writes without their B response, for the read-after-write monitor
   window_t open_sets[$];
+  int unsigned sets_open_at_issue = 0;
   int unsigned set_write_bursts = 0;
   int unsigned set_bursts_done = 0;
   int unsigned set_reads_checked = 0;
 
   slp_rng rng = new(64'h51);
+  slp_stretcher stretcher = new(64'h57E7);
 
   // statistics
   int unsigned read_bursts = 0;
@@ -117,6 +119,7 @@ module slp_tb_axi_mem
   // backdoor access
   function automatic void seed(longint unsigned value);
     rng = new(value ^ 64'hA5A5_0F0F);
+    stretcher = new(value ^ 64'h57E7_0000);
   endfunction
 
   function automatic void write8(longint unsigned addr, byte unsigned value);
@@ -324,6 +327,9 @@ module slp_tb_axi_mem
     int eligible[$];
     int pick;
     longint unsigned base;
+    bit ready;
+    bit stall_ar;
+    bit stall_r;
 
     if (!rst_ni) begin
       foreach (rd_q[i]) rd_q[i].delete();
@@ -336,6 +342,14 @@ module slp_tb_axi_mem
       rresp_o <= '0;
       rdata_o <= '0;
     end else begin
+      stall_ar = stretcher.held(StretchAr);
+      stall_r  = stretcher.held(StretchR);
+
+      // A set read is issued in the first cycle of ARVALID of its first burst and may
+      // wait for ARREADY after that, so the ordering rule is judged on the writes open
+      // in that cycle. Its second burst belongs to the same read.
+      if (arvalid_i && !ar_held && araddr_i[$clog2(InitBlockBytes)-1:0] == 0)
+        sets_open_at_issue = open_sets.size();
       if (arvalid_i && arready_o) begin
         check_burst("read", arid_i, araddr_i, arlen_i, arsize_i, arburst_i);
         // a saved-set read waits for the B response of every saved-set write
@@ -349,11 +363,11 @@ module slp_tb_axi_mem
                  araddr_i,
                  open_sets[i].low
                  ));
-          if (open_sets.size() != 0)
+          if (sets_open_at_issue != 0)
             fail($sformatf(
                  "axi saved-set read at %h issued while %0d saved-set bursts lack their B response",
                  araddr_i,
-                 open_sets.size()
+                 sets_open_at_issue
                  ));
         end
         burst.id = arid_i;
@@ -395,7 +409,7 @@ module slp_tb_axi_mem
         for (int i = 0; i < NumIds; i++)
         if (rd_q[i].size() != 0 && rd_q[i][0].due <= cycle && !rd_q[i][0].hang)
           eligible.push_back(i);
-        if (eligible.size() != 0 && !rng.chance(mem_cfg.r_gap_pct)) begin
+        if (eligible.size() != 0 && !stall_r && !rng.chance(mem_cfg.r_gap_pct)) begin
           pick = eligible[rng.below(eligible.size())];
           foreach (eligible[i])
           if (eligible[i] == r_id && rd_q[r_id][0].beat != 0 && !rng.chance(mem_cfg.r_switch_pct))
@@ -416,7 +430,8 @@ module slp_tb_axi_mem
         end
       end
 
-      arready_o <= rng.chance(mem_cfg.ar_ready_pct);
+      ready = rng.chance(mem_cfg.ar_ready_pct);
+      arready_o <= ready && !stall_ar;
     end
   end
 
@@ -430,6 +445,10 @@ module slp_tb_axi_mem
     int eligible[$];
     int pick;
     int unsigned count;
+    bit ready;
+    bit stall_aw;
+    bit stall_w;
+    bit stall_b;
 
     if (!rst_ni) begin
       aw_q.delete();
@@ -445,6 +464,9 @@ module slp_tb_axi_mem
       bid_o <= '0;
       bresp_o <= '0;
     end else begin
+      stall_aw = stretcher.held(StretchAw);
+      stall_w  = stretcher.held(StretchW);
+      stall_b  = stretcher.held(StretchB);
       if (awvalid_i && awready_o) begin
         check_burst("write", awid_i, awaddr_i, awlen_i, awsize_i, awburst_i);
         burst.id = awid_i;
@@ -541,7 +563,7 @@ module slp_tb_axi_mem
         for (int i = 0; i < NumIds; i++)
         if (b_q[i].size() != 0 && b_q[i][0].due <= cycle && !b_q[i][0].hang && !hold_b[i])
           eligible.push_back(i);
-        if (eligible.size() != 0 && !rng.chance(mem_cfg.b_gap_pct)) begin
+        if (eligible.size() != 0 && !stall_b && !rng.chance(mem_cfg.b_gap_pct)) begin
           pick = eligible[rng.below(eligible.size())];
           b_id = pick;
           bvalid_o <= 1;
@@ -552,8 +574,10 @@ module slp_tb_axi_mem
         end
       end
 
-      awready_o <= rng.chance(mem_cfg.aw_ready_pct);
-      wready_o  <= rng.chance(mem_cfg.w_ready_pct);
+      ready = rng.chance(mem_cfg.aw_ready_pct);
+      awready_o <= ready && !stall_aw;
+      ready = rng.chance(mem_cfg.w_ready_pct);
+      wready_o <= ready && !stall_w;
     end
   end
 

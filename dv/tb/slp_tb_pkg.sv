@@ -106,6 +106,64 @@ package slp_tb_pkg;
     mem_cfg = '{latency, latency, latency, latency, 100, 100, 100, 0, 0, 0};
   endfunction
 
+  // Long stall stretches per channel, off unless a test sets them. They draw from
+  // generators of their own, so the other tests keep their stimulus.
+  typedef enum int {
+    StretchAr,
+    StretchAw,
+    StretchW,
+    StretchR,
+    StretchB,
+    StretchReq,
+    StretchRsp,
+    StretchChannels
+  } slp_stretch_e;
+
+  typedef struct {
+    int unsigned permille;
+    int unsigned min;
+    int unsigned max;
+  } slp_stretch_t;
+
+  slp_stretch_t stretch_cfg[StretchChannels];
+  bit channel_hold[StretchChannels];
+  longint unsigned stretch_cycles[StretchChannels];
+
+  function automatic void stretches_off();
+    foreach (stretch_cfg[ch]) begin
+      stretch_cfg[ch] = '{0, 0, 0};
+      channel_hold[ch] = 0;
+    end
+  endfunction
+
+  // one per model; held() is called once a cycle for each channel it drives, and a
+  // stretch in progress ends when its channel's setting is cleared
+  class slp_stretcher;
+    slp_rng rng;
+    int unsigned left[StretchChannels];
+
+    function new(longint unsigned seed);
+      rng = new(seed);
+    endfunction
+
+    function bit held(slp_stretch_e ch);
+      bit stalled;
+      int unsigned length;
+      stalled = 1;
+      if (stretch_cfg[ch].permille == 0) left[ch] = 0;
+      if (left[ch] != 0) begin
+        left[ch]--;
+      end else if (stretch_cfg[ch].permille != 0 && rng.below(1000) < stretch_cfg[ch].permille) begin
+        length = rng.range(stretch_cfg[ch].min, stretch_cfg[ch].max);
+        left[ch] = (length > 0) ? length - 1 : 0;
+      end else begin
+        stalled = channel_hold[ch];
+      end
+      if (stalled) stretch_cycles[ch]++;
+      return stalled;
+    endfunction
+  endclass
+
   // syntax port settings
   typedef struct {
     int unsigned gap_pct;
@@ -119,7 +177,8 @@ package slp_tb_pkg;
   typedef enum int {
     RspExact,
     RspLenient,
-    RspMustAbort
+    RspMustAbort,
+    RspPrefix
   } slp_rsp_check_e;
 
   typedef struct {

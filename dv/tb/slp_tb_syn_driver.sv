@@ -17,6 +17,7 @@ module slp_tb_syn_driver
   slp_syn_item_t current;
   int unsigned gap = 0;
   slp_rng rng = new(64'h5E7);
+  slp_stretcher stretcher = new(64'h5E75);
 
   // job state of the lenient check: after an abort or an end, only aborts follow
   bit job_closed = 0;
@@ -38,11 +39,13 @@ module slp_tb_syn_driver
   bit record_times = 0;
   longint unsigned accept_at[longint unsigned];
   longint unsigned answer_at[longint unsigned];
+  slp_rsp_status_e answer_status[longint unsigned];
   int unsigned status_count[3] = '{0, 0, 0};
   int unsigned op_count[int unsigned];
 
   function automatic void seed(longint unsigned value);
     rng = new(value ^ 64'h5151);
+    stretcher = new(value ^ 64'h5E75_0000);
   endfunction
 
   function automatic longint unsigned time_key(int unsigned job_tag, int unsigned index);
@@ -151,6 +154,35 @@ module slp_tb_syn_driver
         if (rsp.status == RspEnded)
           check(item.req.op == SynTerminate, $sformatf("%s: ended by a non-terminate", where));
       end
+      // exact until the job is aborted, then aborted
+      RspPrefix: begin
+        mask = value_mask(item.req);
+        if (rsp.status != RspAborted) begin
+          if (job_closed && item.req.op != SynBegin)
+            fail($sformatf(
+                 "%s: status %s after the job ended or failed", where, rsp.status.name()));
+          else if (rsp.status !== item.rsp.status)
+            fail($sformatf(
+                 "%s: status %s, expected %s or RspAborted",
+                 where,
+                 rsp.status.name(),
+                 item.rsp.status.name()
+                 ));
+          else if ((rsp.value & mask) !== (item.rsp.value & mask))
+            fail($sformatf(
+                 "%s: value %h, expected %h", where, rsp.value & mask, item.rsp.value & mask));
+          else if (item.req.op == SynResidual &&
+                   (rsp.cbf !== item.rsp.cbf || rsp.sb_count !== item.rsp.sb_count))
+            fail($sformatf(
+                 "%s: cbf %0d sub-blocks %0d, expected cbf %0d sub-blocks %0d",
+                 where,
+                 rsp.cbf,
+                 rsp.sb_count,
+                 item.rsp.cbf,
+                 item.rsp.sb_count
+                 ));
+        end
+      end
       default: begin
         check(rsp.status == RspAborted, $sformatf(
               "%s: status %s, expected RspAborted", where, rsp.status.name()));
@@ -161,10 +193,12 @@ module slp_tb_syn_driver
 
   // request channel
   always @(posedge clk_i) begin
+    bit stall_req;
     if (!rst_ni) begin
       req_valid_o <= 0;
       gap = 0;
     end else begin
+      stall_req = stretcher.held(StretchReq);
       if (req_valid_o && req_ready_i) begin
         wait_q.push_back(current);
         accepted++;
@@ -182,7 +216,7 @@ module slp_tb_syn_driver
         if (gap != 0) begin
           gap--;
           req_valid_o <= 0;
-        end else if (send_q.size() != 0) begin
+        end else if (send_q.size() != 0 && !stall_req) begin
           current = send_q.pop_front();
           req_o <= current.req;
           req_valid_o <= 1;
@@ -196,9 +230,12 @@ module slp_tb_syn_driver
   // response channel
   always @(posedge clk_i) begin
     slp_syn_item_t item;
+    bit ready;
+    bit stall_rsp;
     if (!rst_ni) begin
       rsp_ready_o <= 0;
     end else begin
+      stall_rsp = stretcher.held(StretchRsp);
       if (rsp_valid_i && rsp_ready_o) begin
         check(!$isunknown(rsp_i), "syntax response unknown");
         if (wait_q.size() == 0) begin
@@ -207,7 +244,10 @@ module slp_tb_syn_driver
         end else begin
           item = wait_q.pop_front();
           check_rsp(item, rsp_i);
-          if (record_times) answer_at[time_key(item.job_tag, item.index)] = cycle;
+          if (record_times) begin
+            answer_at[time_key(item.job_tag, item.index)] = cycle;
+            answer_status[time_key(item.job_tag, item.index)] = rsp_i.status;
+          end
           if (rsp_i.status <= RspEnded) status_count[rsp_i.status]++;
           op_count[int'(rsp_i.op)] = op_count.exists(int'(rsp_i.op)) ?
               op_count[int'(rsp_i.op)] + 1 : 1;
@@ -220,7 +260,8 @@ module slp_tb_syn_driver
         answered++;
         last_rsp <= rsp_i;
       end
-      rsp_ready_o <= rng.chance(syn_cfg.rsp_ready_pct);
+      ready = rng.chance(syn_cfg.rsp_ready_pct);
+      rsp_ready_o <= ready && !stall_rsp;
     end
   end
 

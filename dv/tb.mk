@@ -31,6 +31,7 @@ TB_FILES := \
 	dv/tests/slp_test_perf_avc.sv \
 	dv/tests/slp_test_bursts.sv \
 	dv/tests/slp_test_cover.sv \
+	dv/tests/slp_test_stress.sv \
 	dv/tb/tb_top.sv
 TB_INCS := +incdir+rtl/include +incdir+dv/model +incdir+dv/tb
 TB_C := dv/tb/slp_regs_dpi.c
@@ -53,6 +54,8 @@ TB_TESTS_BOTH := smoke regs regs_header random thesis avc_ctx hevc_sizes sign_hi
 TB_TESTS_BOTH += saved_wpp_dep saved_interleaved saved_write_error saved_raw_hazard saved_reset \
 	saved_notrun_between
 TB_TESTS_BOTH += bursts_rd bursts_wr reset_phases escape_lengths avc_dc_neighbors hevc_shapes axi_error_kinds cmpl_ring_full
+TB_TESTS_BOTH += stress_bus stress_port stress_host_abort stress_parser_abort \
+	stress_soft_reset stress_end_buffered stress_watchdog_hold stress_mix
 TB_TESTS_dec := $(TB_TESTS_BOTH) err_arith_range err_egk_prefix err_level_range err_underrun \
 	err_trailing err_term_value err_record_overflow corrupt perf_dec
 TB_TESTS_enc := $(TB_TESTS_BOTH) enc_random enc_roundtrip enc_capacity enc_record_errors perf_enc

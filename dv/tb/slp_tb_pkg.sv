@@ -153,7 +153,8 @@ package slp_tb_pkg;
       if (stretch_cfg[ch].permille == 0) left[ch] = 0;
       if (left[ch] != 0) begin
         left[ch]--;
-      end else if (stretch_cfg[ch].permille != 0 && rng.below(1000) < stretch_cfg[ch].permille) begin
+      end else if (stretch_cfg[ch].permille != 0 &&
+                   rng.below(1000) < stretch_cfg[ch].permille) begin
         length = rng.range(stretch_cfg[ch].min, stretch_cfg[ch].max);
         left[ch] = (length > 0) ? length - 1 : 0;
       end else begin

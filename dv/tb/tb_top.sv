@@ -209,6 +209,7 @@ module tb_top;
   slp_test_perf_avc u_test_perf_avc ();
   slp_test_bursts u_test_bursts ();
   slp_test_cover u_test_cover ();
+  slp_test_stress u_test_stress ();
 
   // outputs that must stay low in reset and for two cycles after it
   int unsigned since_reset;
@@ -383,6 +384,7 @@ module tb_top;
     if (!found) u_test_perf_avc.run(test_name, found);
     if (!found) u_test_bursts.run(test_name, found);
     if (!found) u_test_cover.run(test_name, found);
+    if (!found) u_test_stress.run(test_name, found);
     if (!found) fail($sformatf("no test named %s", test_name));
     finish_test();
   end

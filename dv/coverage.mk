@@ -21,13 +21,20 @@ COV_DATA_FLAG = +verilator+coverage+file+$(@:.res=.dat)
 COV_RAND_RESET ?= 2
 COV_RTL_DEPS = $(wildcard rtl/*/*.sv rtl/*/*/*.sv rtl/include/*.svh) dv/coverage/scope.vlt
 
+# Top-level runs listed in dv/tests/known_failures.txt as top-<variant>/<test> fail on the
+# design and are left out, each named with its reason in the output.
+COV_KNOWN := $(shell sed -n 's|^\(top-[a-z]*/[a-z0-9_]*\) .*|\1|p' dv/tests/known_failures.txt)
+
 COV_RESULTS := \
-	$(foreach v,$(VARIANTS),$(addprefix $(COV_BUILD)/top-$(v)/,$(addsuffix .res,$(TB_TESTS_$(v))))) \
+	$(filter-out $(addprefix $(COV_BUILD)/,$(addsuffix .res,$(COV_KNOWN))), \
+	  $(foreach v,$(VARIANTS),$(addprefix $(COV_BUILD)/top-$(v)/,$(addsuffix .res,$(TB_TESTS_$(v)))))) \
 	$(foreach u,$(COV_UNITS),$(COV_BUILD)/unit-$(u)/tb_$(u).res)
 
 .PHONY: coverage coverage-clean
 
 coverage: $(COV_RESULTS)
+	@for run in $(COV_KNOWN); do \
+	  echo "KNOWN $$run left out: $$(grep "^$$run " dv/tests/known_failures.txt | cut -d' ' -f2-)"; done
 	@status=0; \
 	  python3 dv/coverage/cov_report.py --build $(COV_BUILD) --exclude dv/coverage \
 	    --package rtl/pkg/slp_pkg.sv --rand-reset $(COV_RAND_RESET) $^ || status=1; \

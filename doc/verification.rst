@@ -31,13 +31,16 @@ limit (``+CYCLES``, 4,000,000 by default) ends a hung test with a failure.
        random gaps on R and B, R beats of different IDs interleaved, per
        range SLVERR or DECERR, extra latency or no answer at all. Per ID it
        can hold B responses back and write a burst's data only when its B
-       response is sent. It resets with the interconnect reset. It checks burst length, size, type and
+       response is sent. Each of the five channels can be stalled for
+       stretches of a given length that start at random, or held by the
+       test (ready low on AR, AW and W, no new beat on R and B). It resets with the interconnect reset. It checks burst length, size, type and
        the 4 KB boundary, WLAST, full strobes outside slice-byte writes,
        valid and payload held until ready, eight reads and eight writes
        outstanding at most, that every written byte lies in a buffer that
        the current test allows, and that no saved-set read (ID 1 outside
        the table image) is issued while a saved-set write (ID 11) lacks its
-       B response.
+       B response. A set read is judged in the first cycle of ARVALID of its
+       first burst, when the engine issues it.
    * - ``slp_tb_apb_host``
      - APB4 requester with ``read`` and ``write`` tasks. It checks the setup
        and access phases, known ``prdata`` and ``pslverr``, and no wait
@@ -47,8 +50,11 @@ limit (``+CYCLES``, 4,000,000 by default) ends a hung test with a failure.
        random ``syn_rsp_ready_i``, and checks each response in order
        against the model: operation, status, bin values, ``cbf`` and
        sub-block count. Damaged jobs are checked leniently: any status, but
-       only ``RspAborted`` after an abort or an end. It can record the
-       cycles in which each request was accepted and answered.
+       only ``RspAborted`` after an abort or an end. Jobs that a host abort
+       may hit are checked exactly until their first ``RspAborted`` and must
+       be aborted after it. Requests and responses can be held back for
+       stretches, like the bus channels. It can record the cycles in which
+       each request was accepted and answered, and each status.
    * - ``slp_tb_env``
      - host: programs the registers, loads the table image, writes
        descriptors and buffers, reads the completion ring and runs the
@@ -492,6 +498,127 @@ A last position outside the block (``ErrLastPos``) cannot be reached from a
 bitstream: the last position prefix is truncated unary with cMax
 (log2 size << 1) - 1 and its suffix has a fixed length, so every coded value
 lies inside the block. The check guards the walk and has no directed test.
+
+Stress tests
+~~~~~~~~~~~~
+
+The stress tests drive the corners where units wait on each other: the
+syntax port, the engine, the walks, the record and slice streams and the
+saved-set writes. Their jobs come from three streams: random jobs of either
+standard, H.265 row pieces, and H.264 slices chained through their
+dependent-slice sets. A row piece has CTUs of every block size and
+component, takes a wavefront set after its second CTU (and sometimes a
+dependent-slice set at the same point), saves a dependent-slice set at its
+end through ``save_end`` or a request, and restores the wavefront set of
+the piece before it. In every stress test each completion write is checked
+against the bus: the completion record of a job is written only when none
+of its record, slice-byte or saved-set bursts lacks its B response. A hang
+fails the run at the limit of the wait for the jobs (3,000,000 cycles a
+batch) or at the cycle limit.
+
+.. list-table:: Stress tests
+   :header-rows: 1
+   :widths: 18 57 25
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``stress_bus``
+     - 24 jobs at 60 to 300 cycles of latency with stall stretches on every
+       AXI channel (AR and R up to 400 cycles, AW and W up to 600, B up to
+       800), then 6 jobs at 3,000 to 3,600 cycles of read and write latency
+       with ``BUS_TIMEOUT`` at 4,096, which must not time out; every channel
+       is stalled 500 cycles or more
+     - R10, V6
+   * - ``stress_port``
+     - 20 jobs with the parser holding back requests and responses for
+       stretches of 100 to 600 cycles, then long jobs with responses or
+       requests held 3,000 cycles at once while residual requests queue
+     - syntax port
+   * - ``stress_host_abort``
+     - ``CTRL.ABORT`` at a snapshot write, at a record or slice write and at
+       a random point of a job with another behind it, nine times, then
+       with both rings full. Each job completes as the model says or with
+       ``ErrHostAbort``: not run with every response aborted, or with exact
+       responses up to the abort, the records of every block answered
+       ``RspOk`` written and counted, counts within the whole job's, and
+       each saved set equal to one of the model's at that point. One job
+       per abort at most; later jobs exact
+     - ``ErrHostAbort``
+   * - ``stress_parser_abort``
+     - ``SynAbort`` right after a snapshot or a residual request under bus
+       and port stalls, each followed by a job restoring the wavefront set
+       taken before it, then in every fourth job queued behind full rings.
+       The decoder is exact, the encoder is checked by code, counts and sets
+     - ``ErrParserAbort``
+   * - ``stress_soft_reset``
+     - twelve soft resets: at a snapshot write, at an output write, with
+       output held behind a stalled W channel, with both rings full, with
+       responses held by the parser, and at a random point. The drain ends
+       without ``BUS_HANG``, every owed response is aborted, the bus is
+       idle, only ``SOFT_RESET_DONE`` is set, completion records left in
+       memory are exact, then exact jobs, one restoring a set saved before
+       the reset
+     - R9, resets
+   * - ``stress_end_buffered``
+     - nine jobs that end on the port while W or AW is held, or B
+       responses are held, for 1,500 to 6,000 cycles from their last block,
+       with a job restoring their dependent-slice set behind them; six at
+       least must end during the hold, and all are exact
+     - R4, V6
+   * - ``stress_watchdog_hold``
+     - W, AW or B held 45,000 cycles from the first block of a job of
+       sixteen large blocks and of a row piece with two snapshots at one
+       point, with ``WDOG_BASE`` 2,000 and ``WDOG_PER_BYTE`` 0. No
+       ``ErrWatchdog``, and with W or AW held the job is still running at
+       the release
+     - R10
+   * - ``stress_mix``
+     - 64 jobs of both standards, every H.265 size and H.264 category, the
+       bus and port timing changing every eight jobs
+     - use case 1
+
+Seed 1 gives the results below (``make build/tb/sim-dec/<test>.res`` and
+``make build/tb/sim-enc/<test>.res``, the same in Verilator). The three
+failures are design faults and stand in ``dv/tests/known_failures.txt``. A
+``SynAbort`` is carried out ahead of requests accepted before it, which are
+answered ``RspAborted``, and is itself answered ``RspAborted``. A host
+abort can lose the records of a block already answered ``RspOk`` while
+word 3 of the completion record counts the beats around them. The
+watchdog counts a snapshot's wait for the saved-set buffer when the W
+channel stalls. Known failures are left out of ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Test
+     - Decoder
+     - Encoder
+   * - ``stress_bus``
+     - pass
+     - pass
+   * - ``stress_port``
+     - pass
+     - pass
+   * - ``stress_host_abort``
+     - fails: lost records
+     - pass
+   * - ``stress_parser_abort``
+     - fails: abort overtakes requests
+     - fails: abort overtakes requests
+   * - ``stress_soft_reset``
+     - pass
+     - pass
+   * - ``stress_end_buffered``
+     - pass
+     - pass
+   * - ``stress_watchdog_hold``
+     - fails: snapshot wait counted
+     - fails: snapshot wait counted
+   * - ``stress_mix``
+     - pass
+     - pass
 
 Stall breakdown
 ~~~~~~~~~~~~~~~

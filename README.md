@@ -172,3 +172,15 @@ found by review, with its reason.
   `rtl/include`, which a reader has to open next to the top file.
 - 16-bit terminate and block counts of the completion record saturate on
   very large H.264 slices.
+- `stress_parser_abort` fails in both variants: a `SynAbort` is carried out
+  ahead of requests accepted before it, which are answered `RspAborted`
+  with their bins and blocks left out, and is itself answered `RspAborted`.
+- `stress_host_abort` fails in the decoder: a `CTRL.ABORT` that lands just
+  after a block was answered `RspOk` can drop that block's header and last
+  beats, while word 3 of the completion record counts the beats around
+  them.
+- `stress_watchdog_hold` fails in both variants: while the W channel
+  stalls, a second snapshot waiting for the saved-set buffer is counted by
+  the watchdog, which then ends a clean job with `ErrWatchdog`.
+- The three tests above are listed in `dv/tests/known_failures.txt` and left
+  out of `make coverage`.

@@ -156,7 +156,8 @@ Ports
      - slot ``k`` has write data buffered or a write burst without its B
    * - ``bus_err_o``
      - out
-     - one-cycle error report ``{write, stream, slot}``
+     - one-cycle error reports ``rd`` and ``wr``, each ``{valid, stream,
+       slot}``
    * - ``drain_i``, ``idle_o``
      - in, out
      - bus drain, and nothing buffered or outstanding
@@ -199,8 +200,8 @@ of that empty beat alone. A command whose last burst was issued before the
 cancel is not affected.
 
 A read error response (RRESP[1] set) marks that beat with ``err``. The first
-error beat of a burst also raises ``bus_err_o`` with ``write`` 0, the stream
-index and the burst's slot, once per burst.
+error beat of a burst also raises ``bus_err_o.rd`` with the stream index
+and the burst's slot, once per burst.
 
 Record write stream
 -------------------
@@ -273,8 +274,8 @@ has its last beat, and its beats then wait for buffer space.
 Each half of the set (16 beats, 256 bytes) closes as one INCR burst with
 ID 11 and every strobe set, the first at the command address and the
 second 256 bytes above it. The 512-byte alignment keeps both inside a 4 KB
-page. A B error charges the burst's slot through ``bus_err_o`` with
-``write`` 1 and stream 3, and ``wr_pending_o`` of the slot covers the held
+page. A B error charges the burst's slot through ``bus_err_o.wr`` with
+stream 3, and ``wr_pending_o`` of the slot covers the held
 command, the buffered beats and every burst without its B.
 
 ``snap_pending_o`` is combinational: it is high in the cycle a command is
@@ -295,8 +296,9 @@ A write burst is offered to the AW arbiter (round robin) only once all of
 its data is in its stream's buffer. The W engine sends the data of the
 bursts in AW order, from the cycle after each AW is loaded, so WVALID never
 waits on a producer. B responses may come back in any order between IDs. A
-B error (BRESP[1] set) raises ``bus_err_o`` with ``write`` 1, the stream
-index and the burst's slot.
+B error (BRESP[1] set) raises ``bus_err_o.wr`` with the stream index and
+the burst's slot. ``BREADY`` is high in every cycle after reset, like
+``RREADY``.
 
 ``wr_pending_o[k]`` is high while slot ``k`` has bytes in a write buffer or
 packer, a closed burst waiting for its AW, or a burst without its B. It is
@@ -325,9 +327,10 @@ Latencies
    * - B taken in cycle *n*, ``bus_err_o`` or ``cmpl_done_o``
      - *n* + 2
 
-An R error report and a B error report never share a cycle. When both fall
-due together the R report goes first, and ``axi_bready_o`` is low for that
-cycle.
+An R error report and a B error report that fall due in the same cycle
+are given together on ``bus_err_o.rd`` and ``bus_err_o.wr``. Where both name
+one slot, ``slp_job`` records the read error (``ErrAxiRead``), which is the
+order in which they are listed.
 
 Eight bursts in flight
 ----------------------

@@ -81,7 +81,7 @@ module axi_props
   logic [31:0] rec_bytes;
   logic rec_overflow;
   logic [JobRing-1:0] wr_pending;
-  slp_bus_err_t bus_err;
+  slp_bus_errs_t bus_err;
 
   slp_axi u_axi (
       .clk_i           (clk_i),
@@ -416,7 +416,7 @@ module axi_props
               4'(u_axi.u_report.b_valid_q));
       assert (u_axi.rd_out_q <= 4'(BurstsMax));
       assert (u_axi.wr_out_q <= 4'(BurstsMax));
-      assert (!u_axi.u_report.b_valid_q || u_axi.u_report.bready_en_q);
+      assert (!u_axi.u_report.b_valid_q || u_axi.u_report.bready_q);
 
       // auxiliary invariants: write runs and queued bursts keep to their page
       for (int i = 0; i < 4; i++) begin

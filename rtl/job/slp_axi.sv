@@ -75,7 +75,7 @@ module slp_axi
     output logic [31:0] rec_bytes_o,
     output logic rec_overflow_o,
     output logic [JobRing-1:0] wr_pending_o,
-    output slp_bus_err_t bus_err_o
+    output slp_bus_errs_t bus_err_o
 );
 
   `include "slp_assert.svh"

@@ -21,7 +21,7 @@ module slp_axi_report
     output logic [TmoSources-1:0] tmo_ack_o,
     output logic timeout_o,
     output logic [SlotW-1:0] timeout_slot_o,
-    output slp_bus_err_t bus_err_o,
+    output slp_bus_errs_t bus_err_o,
     output logic cmpl_done_o,
     output logic cmpl_err_o
 );
@@ -37,12 +37,11 @@ module slp_axi_report
   logic [WrStreams-1:0] b_hit;
   logic b_done;
 
-  // B channel; a B error waits while an R error is reported in the same cycle
-  logic bready_en_q;
+  // B channel
+  logic bready_q;
   logic b_valid_q;
   logic [AxiIdW-1:0] b_id_q;
   logic b_err_q;
-  logic b_stall;
   logic [WrStreams-1:0] b_match;
   logic b_known;
   logic [WrSelW-1:0] b_stream;
@@ -63,19 +62,18 @@ module slp_axi_report
     end
   end
 
-  assign b_stall = b_valid_q && b_err_q && (|rd_err_i);
-  assign b_done = b_valid_q && !b_stall && b_known;
+  assign b_done = b_valid_q && b_known;
   assign b_hit = b_done ? b_match : '0;
-  assign axi_bready_o = bready_en_q && !b_stall;
+  assign axi_bready_o = bready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bready_en_q <= 1'b0;
+      bready_q <= 1'b0;
       b_valid_q <= 1'b0;
       b_id_q <= '0;
       b_err_q <= 1'b0;
     end else begin
-      bready_en_q <= 1'b1;
+      bready_q <= 1'b1;
       if (axi_bready_o) begin
         b_valid_q <= axi_bvalid_i;
         b_id_q <= axi_bid_i;
@@ -84,8 +82,8 @@ module slp_axi_report
     end
   end
 
-  // error reports, one per cycle
-  slp_bus_err_t bus_err_q;
+  // error reports, a read and a write one in the same cycle if both fall due
+  slp_bus_errs_t bus_err_q;
   logic [$clog2(RdStreams)-1:0] rd_err_pick;
   logic cmpl_done_q;
   logic cmpl_err_q;
@@ -107,15 +105,14 @@ module slp_axi_report
     end else begin
       bus_err_q <= '0;
       if (|rd_err_i) begin
-        bus_err_q.valid  <= 1'b1;
-        bus_err_q.write  <= 1'b0;
-        bus_err_q.stream <= 2'(rd_err_pick);
-        bus_err_q.slot   <= rd_err_slot_i[rd_err_pick];
-      end else if (b_done && b_err_q) begin
-        bus_err_q.valid  <= 1'b1;
-        bus_err_q.write  <= 1'b1;
-        bus_err_q.stream <= 2'(b_stream);
-        bus_err_q.slot   <= b_slot_sel;
+        bus_err_q.rd.valid  <= 1'b1;
+        bus_err_q.rd.stream <= 2'(rd_err_pick);
+        bus_err_q.rd.slot   <= rd_err_slot_i[rd_err_pick];
+      end
+      if (b_done && b_err_q) begin
+        bus_err_q.wr.valid  <= 1'b1;
+        bus_err_q.wr.stream <= 2'(b_stream);
+        bus_err_q.wr.slot   <= b_slot_sel;
       end
       cmpl_done_q <= b_hit[WrCmpl];
       cmpl_err_q  <= b_hit[WrCmpl] && b_err_q;

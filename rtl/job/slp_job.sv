@@ -156,7 +156,7 @@ module slp_job
   logic [31:0] rec_bytes;
   logic rec_overflow;
   logic [JobRing-1:0] wr_pending;
-  slp_bus_err_t bus_err;
+  slp_bus_errs_t bus_err;
   logic snap_pending;
   logic save_err_valid;
   slp_snap_e save_err_kind;

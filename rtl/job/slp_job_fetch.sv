@@ -42,7 +42,7 @@ module slp_job_fetch
     output logic init_valid_o,
     input logic init_ready_i,
     input logic saved_read_ok_i,
-    input slp_bus_err_t bus_err_i,
+    input slp_bus_errs_t bus_err_i,
     input logic timeout_i,
     input logic [SlotW-1:0] timeout_slot_i,
     output logic nx_valid_o,
@@ -111,7 +111,7 @@ module slp_job_fetch
   logic unused_fields;
 
   // descriptor beats are always full because the ring is aligned
-  assign unused_fields = ^{desc_beat_i.lo, desc_beat_i.count, bus_err_i.stream};
+  assign unused_fields = ^{desc_beat_i.lo, desc_beat_i.count, bus_err_i.rd.stream, bus_err_i.wr.stream};
   assign word = desc_beat_i.data;
   assign ctrl = slp_desc_ctrl_t'(word[0]);
   assign desc_take = desc_valid_i && (nx_state_q == NxDescData);
@@ -165,9 +165,12 @@ module slp_job_fetch
   always_comb begin
     nx_event = 1'b0;
     nx_event_code = ErrNone;
-    if (bus_err_i.valid && (bus_err_i.slot == slot_q)) begin
+    if (bus_err_i.rd.valid && (bus_err_i.rd.slot == slot_q)) begin
       nx_event = 1'b1;
-      nx_event_code = bus_err_i.write ? ErrAxiWrite : ErrAxiRead;
+      nx_event_code = ErrAxiRead;
+    end else if (bus_err_i.wr.valid && (bus_err_i.wr.slot == slot_q)) begin
+      nx_event = 1'b1;
+      nx_event_code = ErrAxiWrite;
     end else if (timeout_i && (timeout_slot_i == slot_q)) begin
       nx_event = 1'b1;
       nx_event_code = ErrBusTimeout;

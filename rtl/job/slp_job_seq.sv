@@ -41,7 +41,7 @@ module slp_job_seq
     input logic [31:0] err_pos_i,
     input slp_job_stats_t stats_i,
     input logic overflow_i,
-    input slp_bus_err_t bus_err_i,
+    input slp_bus_errs_t bus_err_i,
     input logic timeout_i,
     input logic [SlotW-1:0] timeout_slot_i,
     input logic bus_hang_i,
@@ -155,13 +155,17 @@ module slp_job_seq
   // bus events by slot
   logic unused_stream;
 
-  assign unused_stream = ^bus_err_i.stream;
+  assign unused_stream = ^{bus_err_i.rd.stream, bus_err_i.wr.stream};
 
-  function automatic slp_err_e slot_event(
-      input logic [SlotW-1:0] slot, input logic bus_err, input logic bus_write,
-      input logic [SlotW-1:0] bus_slot, input logic timeout, input logic [SlotW-1:0] timeout_slot);
-    if (bus_err && (bus_slot == slot)) begin
-      return bus_write ? ErrAxiWrite : ErrAxiRead;
+  // a read error ahead of a write error of the same cycle
+  function automatic slp_err_e slot_event(input logic [SlotW-1:0] slot,
+                                          input slp_bus_errs_t bus_err, input logic timeout,
+                                          input logic [SlotW-1:0] timeout_slot);
+    if (bus_err.rd.valid && (bus_err.rd.slot == slot)) begin
+      return ErrAxiRead;
+    end
+    if (bus_err.wr.valid && (bus_err.wr.slot == slot)) begin
+      return ErrAxiWrite;
     end
     if (timeout && (timeout_slot == slot)) begin
       return ErrBusTimeout;
@@ -235,9 +239,7 @@ module slp_job_seq
   assign retire = (gate && (fail_code != ErrNone) && !offer_q && !kill_q) ||
       (kill_q && !begin_i && !drain_i);
   assign retire_code = kill_q ? ErrHostAbort : fail_code;
-  assign start_event = slot_event(
-      nx_slot_i, bus_err_i.valid, bus_err_i.write, bus_err_i.slot, timeout_i, timeout_slot_i
-  );
+  assign start_event = slot_event(nx_slot_i, bus_err_i, timeout_i, timeout_slot_i);
   assign head_valid_o = (offer_q || head_ready) && !drain_i && !kill_q;
   assign head_tag_o = nx_cfg_i.tag;
   assign start = begin_i && (head_valid_o || kill_q);
@@ -350,8 +352,7 @@ module slp_job_seq
     if (start_q && (start_err_q != ErrNone)) begin
       err_o = '{valid: 1'b1, code: start_err_q};
     end else if (run_valid_q) begin
-      err_o.code = slot_event(run_slot_q, bus_err_i.valid, bus_err_i.write, bus_err_i.slot,
-                              timeout_i, timeout_slot_i);
+      err_o.code = slot_event(run_slot_q, bus_err_i, timeout_i, timeout_slot_i);
       // the overflow flag of the record stream belongs to this job once its command is taken
       if ((err_o.code == ErrNone) && rec_overflow_i && !Encoder && !out_cmd_pend_q) begin
         err_o.code = ErrRecordOverflow;
@@ -372,11 +373,7 @@ module slp_job_seq
         cls_merged.err_pos = err_pos_i;
       end
     end
-    cls_merged = charge(
-      cls_merged,
-      slot_event(
-        cls_q.slot, bus_err_i.valid, bus_err_i.write, bus_err_i.slot, timeout_i, timeout_slot_i)
-    );
+    cls_merged = charge(cls_merged, slot_event(cls_q.slot, bus_err_i, timeout_i, timeout_slot_i));
     cls_merged.save_bad = cls_q.save_bad | save_event(cls_q.slot, save_err_valid_i, save_err_kind_i,
                                                       save_err_slot_i, timeout_i, timeout_slot_i);
     push_entry = cls_merged;
@@ -444,11 +441,8 @@ module slp_job_seq
 
   always_comb begin
     for (int i = 0; i < QueueDepth; i++) begin
-      cq_merged[i] = charge(
-        cq_q[i],
-        slot_event(
-          cq_q[i].slot, bus_err_i.valid, bus_err_i.write, bus_err_i.slot, timeout_i, timeout_slot_i)
-      );
+      cq_merged[i] =
+          charge(cq_q[i], slot_event(cq_q[i].slot, bus_err_i, timeout_i, timeout_slot_i));
       cq_merged[i].save_bad = cq_q[i].save_bad |
           save_event(cq_q[i].slot, save_err_valid_i, save_err_kind_i, save_err_slot_i, timeout_i,
                      timeout_slot_i);

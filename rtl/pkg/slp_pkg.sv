@@ -579,9 +579,14 @@ package slp_pkg;
   // error response charged to the slot of its transaction
   typedef struct packed {
     logic valid;
-    logic write;
     logic [1:0] stream;
     logic [SlotW-1:0] slot;
   } slp_bus_err_t;
+
+  // one read and one write error report per cycle
+  typedef struct packed {
+    slp_bus_err_t rd;
+    slp_bus_err_t wr;
+  } slp_bus_errs_t;
 
 endpackage

@@ -88,7 +88,7 @@ module tb_axi;
   logic [31:0] rec_bytes;
   logic rec_overflow;
   logic [JobRing-1:0] wr_pending;
-  slp_bus_err_t bus_err;
+  slp_bus_errs_t bus_err;
 
   slp_axi u_dut (
       .clk_i           (clk_i),
@@ -334,6 +334,7 @@ module tb_axi;
 
   pulse_t pulses[$];
   int unsigned bus_errs_seen = 0;
+  int unsigned both_errs_seen = 0;
 
   longint unsigned drain_start = 0;
   bit aw_watch = 1'b0;
@@ -573,6 +574,8 @@ module tb_axi;
           snap_ready || snap_room || (|rd_valid)) begin
         fail("stream port active in reset");
       end
+    end else if (!(axi_rready && axi_bready)) begin
+      fail($sformatf("RREADY %b BREADY %b low out of reset", axi_rready, axi_bready));
     end
     if (!rst_ni) begin
       since_reset = 0;
@@ -848,27 +851,34 @@ module tb_axi;
       end
 
       // error reports, charged to the slot of the burst
-      if (bus_err.valid) begin
+      for (int w = 0; w < 2; w++) begin
+        slp_bus_err_t report;
         logic [AxiIdW-1:0] id;
         int q;
-        bus_errs_seen++;
-        if (bus_err.write && bus_err.stream == 2'(WrSnap)) begin
-          snap_errs++;
-        end
-        id = stream_id(bus_err.write, int'(bus_err.stream));
-        q = (bus_err.write ? 16 : 0) + int'(id);
-        if (exp_err[q].size() == 0) begin
-          fail($sformatf("bus error write %0d stream %0d without an error response",
-                         bus_err.write, bus_err.stream));
-        end else begin
-          addr_t a;
-          logic [SlotW-1:0] want;
-          a = exp_err[q].pop_front();
-          want = bus_err.write ? wr_slot_of[bus_err.stream][a>>4] : rd_slot_of[bus_err.stream][a>>4];
-          if (bus_err.slot != want) begin
-            fail($sformatf("bus error at %h slot %0d want %0d", a, bus_err.slot, want));
+        report = (w == 1) ? bus_err.wr : bus_err.rd;
+        if (report.valid) begin
+          bus_errs_seen++;
+          if (w == 1 && report.stream == 2'(WrSnap)) begin
+            snap_errs++;
+          end
+          id = stream_id(w == 1, int'(report.stream));
+          q = (w == 1 ? 16 : 0) + int'(id);
+          if (exp_err[q].size() == 0) begin
+            fail($sformatf("bus error write %0d stream %0d without an error response", w,
+                           report.stream));
+          end else begin
+            addr_t a;
+            logic [SlotW-1:0] want;
+            a = exp_err[q].pop_front();
+            want = (w == 1) ? wr_slot_of[report.stream][a>>4] : rd_slot_of[report.stream][a>>4];
+            if (report.slot != want) begin
+              fail($sformatf("bus error at %h slot %0d want %0d", a, report.slot, want));
+            end
           end
         end
+      end
+      if (bus_err.rd.valid && bus_err.wr.valid) begin
+        both_errs_seen++;
       end
 
       if (timeout) begin
@@ -1883,9 +1893,10 @@ module tb_axi;
     $display("packets %0d/%0d/%0d/%0d (%0d cut), write jobs verified %0d, completions %0d",
              packets[0], packets[1], packets[2], packets[3], cut_packets, jobs_verified,
              cmpl_dones);
-    $display("record overflows %0d, bus errors %0d, bursts %0d read %0d write", overflows_seen,
-             bus_errs_seen, u_mem.rd_bursts, u_mem.wr_bursts);
-    if (cut_packets == 0 || overflows_seen == 0 || bus_errs_seen == 0) begin
+    $display(
+        "record overflows %0d, bus errors %0d (%0d cycles with a read and a write one), bursts %0d read %0d write",
+        overflows_seen, bus_errs_seen, both_errs_seen, u_mem.rd_bursts, u_mem.wr_bursts);
+    if (cut_packets == 0 || overflows_seen == 0 || bus_errs_seen == 0 || both_errs_seen == 0) begin
       fail("a checked case never occurred");
     end
     if (errors == 0) begin

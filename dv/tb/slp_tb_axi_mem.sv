@@ -96,6 +96,15 @@ module slp_tb_axi_mem
   bit commit_at_b[NumIds];
   held_write held_q[NumIds][$];
 
+  // With pair_errors set, the first error beat of a read burst and an error B response wait
+  // up to pair_wait cycles for each other and then go out in the same cycle.
+  bit pair_errors = 0;
+  int unsigned pair_wait = 20000;
+  int unsigned paired_errors = 0;
+  bit pair_go = 0;
+  int pair_r_id = -1;
+  int pair_b_id = -1;
+
   // saved-set writes without their B response, for the read-after-write monitor
   window_t open_sets[$];
   int unsigned set_write_bursts = 0;
@@ -278,6 +287,55 @@ module slp_tb_axi_mem
     last_write_cycle = cycle;
   endfunction
 
+  // an R burst at its first beat with an error, or a B with an error, that may go out
+  function automatic bit r_err_due(int id);
+    return rd_q[id].size() != 0 && rd_q[id][0].due <= cycle && !rd_q[id][0].hang &&
+        rd_q[id][0].resp[1] && rd_q[id][0].beat == 0;
+  endfunction
+
+  function automatic bit b_err_due(int id);
+    return b_q[id].size() != 0 && b_q[id][0].due <= cycle && !b_q[id][0].hang && !hold_b[id] &&
+        b_q[id][0].resp[1];
+  endfunction
+
+  // an error that waits for its partner in pair mode
+  function automatic bit r_err_waits(int id);
+    return pair_errors && r_err_due(id) && cycle < rd_q[id][0].due + pair_wait;
+  endfunction
+
+  function automatic bit b_err_waits(int id);
+    return pair_errors && b_err_due(id) && cycle < b_q[id][0].due + pair_wait;
+  endfunction
+
+  // both response channels decide on the same pairing at the next edge
+  always @(negedge clk_i) begin
+    pair_r_id = -1;
+    pair_b_id = -1;
+    if (rst_ni && pair_errors && (!rvalid_o || rready_i) && (!bvalid_o || bready_i)) begin
+      // a burst on the bus now moves on at the edge, so it is no candidate
+      for (int i = 0; i < NumIds; i++) begin
+        if (pair_r_id < 0 && r_err_due(i) && !(rvalid_o && r_id == i)) pair_r_id = i;
+        if (pair_b_id < 0 && b_err_due(i) && !(bvalid_o && b_id == i)) pair_b_id = i;
+      end
+    end
+    pair_go = (pair_r_id >= 0) && (pair_b_id >= 0);
+  end
+
+  // the engine takes every R beat and every B response from the third cycle after the reset
+  localparam int unsigned ReadyCycle = 3;
+  int unsigned since_reset = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      since_reset <= 0;
+    end else begin
+      if (since_reset >= ReadyCycle)
+        check(rready_i === 1'b1 && bready_i === 1'b1, $sformatf(
+              "axi RREADY %b BREADY %b low out of reset", rready_i, bready_i));
+      else since_reset <= since_reset + 1;
+    end
+  end
+
   // handshake stability checks
   logic ar_held;
   logic aw_held;
@@ -393,9 +451,10 @@ module slp_tb_axi_mem
       if (!rvalid_o || rready_i) begin
         eligible.delete();
         for (int i = 0; i < NumIds; i++)
-        if (rd_q[i].size() != 0 && rd_q[i][0].due <= cycle && !rd_q[i][0].hang)
+        if (rd_q[i].size() != 0 && rd_q[i][0].due <= cycle && !rd_q[i][0].hang &&
+            (pair_go ? i == pair_r_id : !r_err_waits(i)))
           eligible.push_back(i);
-        if (eligible.size() != 0 && !rng.chance(mem_cfg.r_gap_pct)) begin
+        if (eligible.size() != 0 && (pair_go || !rng.chance(mem_cfg.r_gap_pct))) begin
           pick = eligible[rng.below(eligible.size())];
           foreach (eligible[i])
           if (eligible[i] == r_id && rd_q[r_id][0].beat != 0 && !rng.chance(mem_cfg.r_switch_pct))
@@ -539,9 +598,11 @@ module slp_tb_axi_mem
       if (!bvalid_o || bready_i) begin
         eligible.delete();
         for (int i = 0; i < NumIds; i++)
-        if (b_q[i].size() != 0 && b_q[i][0].due <= cycle && !b_q[i][0].hang && !hold_b[i])
+        if (b_q[i].size() != 0 && b_q[i][0].due <= cycle && !b_q[i][0].hang && !hold_b[i] &&
+            (pair_go ? i == pair_b_id : !b_err_waits(i)))
           eligible.push_back(i);
-        if (eligible.size() != 0 && !rng.chance(mem_cfg.b_gap_pct)) begin
+        if (pair_go) paired_errors++;
+        if (eligible.size() != 0 && (pair_go || !rng.chance(mem_cfg.b_gap_pct))) begin
           pick = eligible[rng.below(eligible.size())];
           b_id = pick;
           bvalid_o <= 1;

@@ -65,7 +65,6 @@ module slp_test_cover;
 
     tb_top.u_env.monitor_on = 0;
     tb_top.u_apb.allow_waits = 1;
-    soft_reset_window = 1;
     tb_top.u_env.set_ctrl(32'(1) << CtrlSoftReset);
     tb_top.u_syn.expect_all_aborted();
     tb_top.u_syn.drop_unsent();
@@ -75,7 +74,6 @@ module slp_test_cover;
     while (tb_top.u_syn.owed() != 0 && cycle - start < 200000) tb_top.u_env.cycles(8);
     check(tb_top.u_syn.owed() == 0, "requests left unanswered by the soft reset");
     tb_top.u_apb.allow_waits = 0;
-    soft_reset_window = 0;
     tb_top.u_env.reg_write(RegIrqStatus, 32'h7F);
   endtask
 
@@ -265,10 +263,13 @@ module slp_test_cover;
   endtask
 
   // SLVERR and DECERR on every stream: a running job's input and output, a
-  // descriptor, the table header, a completion record and a saved set
+  // descriptor, the table header, a completion record and a saved set, then a
+  // read and a write error in the same cycle
   task automatic axi_error_kinds();
     logic [1:0] kinds[2] = '{AxiRespSlvErr, AxiRespDecErr};
     slp_tb_job job;
+    slp_tb_job victim;
+    int unsigned paired;
     slp_job script;
     slp_item last;
     logic [ApbDataW-1:0] status;
@@ -356,6 +357,53 @@ module slp_test_cover;
       tb_top.u_env.submit(job);
       tb_top.u_env.finish_all();
       tb_top.u_mem.clear_faults();
+      clean();
+
+      // a read error and a write error reported in the same cycle, as the memory pairs them
+      paired = tb_top.u_mem.paired_errors;
+      tb_top.u_mem.pair_errors = 1;
+
+      // the running job's output and the prefetched job's initial states
+      job = failing(ErrAxiWrite, 24);
+      tb_top.u_mem.add_fault(tb_top.u_env.next_addr, BufferLimit, 1, kinds[k], 1);
+      tb_top.u_env.submit(job);
+      script = gen().hevc_job();
+      script.slice_qp = (job.script.slice_qp + 7) % 52;
+      victim = tb_top.u_env.make_job(script);
+      victim.check_mode = JobCode;
+      victim.expect_code = ErrAxiRead;
+      victim.expect_not_run = 1;
+      addr = TableAddr + init_block_offset(script.standard, script.init_type, script.slice_qp);
+      tb_top.u_mem.add_fault(addr, addr + InitBlockBytes - 1, 0, kinds[k], 1);
+      tb_top.u_env.submit(victim);
+      tb_top.u_env.submit(tb_top.u_env.make_job(gen().random_job()));
+      tb_top.u_env.finish_all();
+      tb_top.u_mem.clear_faults();
+      check(tb_top.u_mem.paired_errors > paired, $sformatf(
+            "no read and write error responses in one cycle for two jobs, response %0d", kinds[k]));
+
+      // the input and the output of one job, which records the read error; the input fits
+      // the read buffer, so its bursts do not wait for the output
+      paired = tb_top.u_mem.paired_errors;
+      job = failing(ErrAxiRead, 6);
+      tb_top.u_env.place(job);
+      if (Encoder) begin
+        tb_top.u_mem.add_fault(job.record_addr + job.record_len * 3 / 4,
+                               job.record_addr + job.record_len - 1, 0, kinds[k], 1);
+        tb_top.u_mem.add_fault(job.slice_addr, job.slice_addr + job.slice_len - 1, 1, kinds[k],
+                               1);
+      end else begin
+        tb_top.u_mem.add_fault(job.slice_addr + job.slice_len * 3 / 4,
+                               job.slice_addr + job.slice_len - 1, 0, kinds[k], 1);
+        tb_top.u_mem.add_fault(job.record_addr, job.record_addr + job.record_len - 1, 1,
+                               kinds[k], 1);
+      end
+      tb_top.u_env.submit(job);
+      tb_top.u_env.finish_all();
+      tb_top.u_mem.clear_faults();
+      tb_top.u_mem.pair_errors = 0;
+      check(tb_top.u_mem.paired_errors > paired, $sformatf(
+            "no read and write error responses in one cycle for one job, response %0d", kinds[k]));
       clean();
     end
   endtask

@@ -61,8 +61,9 @@ issued only once all of its W data is buffered, and W data never precedes its
 AW by more than the interconnect accepts (the W beats of a burst follow its
 AW in issue order). WSTRB marks the written bytes of partial slice-byte
 beats, and is all ones on record and completion beats. RREADY and BREADY are
-high whenever the engine is out of reset, because every read burst is issued
-only with buffer room for all of its beats.
+high in every cycle after a pin reset has ended (see Reset), a soft reset
+included, because every read burst is issued only with buffer room for all of
+its beats.
 
 .. list-table:: AXI IDs
    :header-rows: 1
@@ -96,9 +97,10 @@ logic leaves reset through two synchronizer stages for the pin reset and two
 more for the engine reset. While ``rst_ni`` is low, ``pready_o``,
 ``axi_arvalid_o``, ``axi_awvalid_o``, ``axi_wvalid_o``, ``axi_rready_o``,
 ``axi_bready_o``, ``syn_req_ready_o``, ``syn_rsp_valid_o`` and ``irq_o`` are
-low, and ``pready_o`` and ``syn_req_ready_o`` rise together in the fifth
-clock cycle after ``rst_ni`` rises. An APB access or a syntax request
-presented earlier waits and completes in that cycle.
+low. ``axi_rready_o`` and ``axi_bready_o`` rise in the third clock cycle
+after ``rst_ni`` rises, and ``pready_o`` and ``syn_req_ready_o`` rise together
+in the fifth. An APB access or a syntax request presented earlier waits and
+completes in that cycle.
 
 A soft reset (``CTRL.SOFT_RESET``) resets the engine without the
 interconnect. The engine first drains the bus: it issues no new burst, sends
@@ -107,11 +109,17 @@ During the drain the syntax port accepts no new request and answers every
 accepted request that has not yet been answered with ``RspAborted`` (a
 response already presented keeps its payload until it is taken). When the
 bus is idle and those responses have been taken, the engine resets all of
-its logic except the ``BUS_HANG`` status bit. Only the bus drain is timed. The ports behave as
-during a pin reset for the cycles of that internal reset (about four). If the
-drain does not finish within ``BUS_TIMEOUT`` cycles, ``STATUS.BUS_HANG`` and
-``IRQ_STATUS.BUS_HANG`` are set instead, the engine stays in the drain, and
-only the pin reset clears it.
+its logic except the AXI4 manager, which is then idle, and the ``BUS_HANG``
+status bit. Only the bus drain is timed. For the cycles of that internal
+reset (about four), ``pready_o``, ``syn_req_ready_o``, ``syn_rsp_valid_o``
+and ``irq_o`` are low, as during a pin reset. ``axi_arvalid_o``,
+``axi_awvalid_o`` and ``axi_wvalid_o`` are low because the drain has ended
+every burst, and ``axi_rready_o`` and ``axi_bready_o`` stay high. No R beat
+or B response can arrive in these cycles, because the drain ends only once
+every issued burst has been answered. If the drain does not finish within
+``BUS_TIMEOUT`` cycles, ``STATUS.BUS_HANG`` and ``IRQ_STATUS.BUS_HANG`` are
+set instead, the engine stays in the drain, and only the pin reset clears
+it.
 
 After either reset every ring pointer is zero, the tables are invalid and
 every register holds its reset value. After a soft reset

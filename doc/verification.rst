@@ -31,13 +31,17 @@ limit (``+CYCLES``, 4,000,000 by default) ends a hung test with a failure.
        random gaps on R and B, R beats of different IDs interleaved, per
        range SLVERR or DECERR, extra latency or no answer at all. Per ID it
        can hold B responses back and write a burst's data only when its B
-       response is sent. It resets with the interconnect reset. It checks burst length, size, type and
-       the 4 KB boundary, WLAST, full strobes outside slice-byte writes,
-       valid and payload held until ready, eight reads and eight writes
-       outstanding at most, that every written byte lies in a buffer that
-       the current test allows, and that no saved-set read (ID 1 outside
-       the table image) is issued while a saved-set write (ID 11) lacks its
-       B response.
+       response is sent. When a test asks for it, the first error beat of a
+       read burst and an error B response wait for each other (up to 20,000
+       cycles) and are presented in the same cycle. It resets with the
+       interconnect reset. It checks burst length, size, type and the 4 KB
+       boundary, WLAST, full strobes outside slice-byte writes, valid and
+       payload held until ready, RREADY and BREADY high in every cycle from
+       the third after its reset (soft resets included), eight reads and
+       eight writes outstanding at most, that every written byte lies in a
+       buffer that the current test allows, and that no saved-set read (ID 1
+       outside the table image) is issued while a saved-set write (ID 11)
+       lacks its B response.
    * - ``slp_tb_apb_host``
      - APB4 requester with ``read`` and ``write`` tasks. It checks the setup
        and access phases, known ``prdata`` and ``pslverr``, and no wait
@@ -261,7 +265,10 @@ bytes.
    * - ``axi_error_kinds``
      - SLVERR and then DECERR on a running job's input and output, on a
        descriptor, on the table header, on a completion record and on a
-       saved set, each followed by an exact job
+       saved set, each followed by an exact job; then a read error and a
+       write error presented in one cycle, once for the running job's output
+       and the prefetched job's initial states and once for the input and
+       output of one job, which records ``ErrAxiRead``
      - cover points, ``ErrAxiRead``, ``ErrAxiWrite``, R8
    * - ``enc_term_value``
      - encoder only: 16 jobs ending in a must-end terminate request of 0,
@@ -381,7 +388,9 @@ bytes.
      - R9, resets
    * - ``reset_soft``
      - soft reset in mid-burst with the bus running on; every owed response
-       is ``RspAborted``, ``SOFT_RESET_DONE`` alone is set, then exact jobs
+       is ``RspAborted``, ``SOFT_RESET_DONE`` alone is set, the outputs that
+       a pin reset holds low are low through the engine reset while RREADY
+       and BREADY stay high, then exact jobs
      - R9, resets
    * - ``reset_soft_parser``
      - soft reset while requests wait for their responses behind a stalled

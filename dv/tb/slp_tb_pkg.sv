@@ -47,9 +47,6 @@ package slp_tb_pkg;
     endfunction
   endclass
 
-  // set by tests around a soft reset, when the bus ready signals may fall
-  bit soft_reset_window = 0;
-
   // test status
   string test_name = "";
   longint unsigned test_seed = 1;

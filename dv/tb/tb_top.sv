@@ -241,6 +241,29 @@ module tb_top;
             ));
   end
 
+  int unsigned engine_reset_cycles = 0;
+
+`ifndef SLP_GATES
+  // the engine reset of a soft reset: ports as in a pin reset, while the AXI4 manager, idle
+  // after the drain, keeps RREADY and BREADY high (checked by the memory)
+  always @(posedge clk_i) begin
+    if (rst_ni && since_reset >= 8 && !u_dut.eng_rst_n) begin
+      engine_reset_cycles++;
+      check((pready || arvalid || awvalid || wvalid || syn_req_ready || syn_rsp_valid || irq) ===
+            1'b0, $sformatf(
+            "outputs active in the engine reset: pready %b arvalid %b awvalid %b wvalid %b syntax ready %b response valid %b irq %b",
+            pready,
+            arvalid,
+            awvalid,
+            wvalid,
+            syn_req_ready,
+            syn_rsp_valid,
+            irq
+            ));
+    end
+  end
+`endif
+
 `ifdef SLP_GATES
   // A netlist starts with every register unknown, so once the first reset edge has
   // passed an unknown control output means a register that the reset does not reach.
@@ -267,7 +290,7 @@ module tb_top;
          ));
 `endif
 
-  // AXI attributes, IDs and the ready signals of the response channels
+  // AXI attributes and IDs
 `ifdef SLP_ENC
   localparam logic [15:0] ReadIds = 16'h000B;
   localparam logic [15:0] WriteIds = 16'h0E00;
@@ -284,9 +307,6 @@ module tb_top;
       if (awvalid)
         check(awcache == 4'b0011 && awprot == 3'b000 && WriteIds[awid], $sformatf(
               "axi AW id %0d cache %b prot %b", awid, awcache, awprot));
-      if (!soft_reset_window)
-        check(rready === 1'b1 && bready === 1'b1, $sformatf(
-              "axi RREADY %b BREADY %b low out of reset", rready, bready));
     end
   end
 

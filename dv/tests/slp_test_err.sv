@@ -462,7 +462,6 @@ module slp_test_err;
     // the hung read is still outstanding, so a soft reset cannot drain
     tb_top.u_env.monitor_on = 0;
     tb_top.u_apb.allow_waits = 1;
-    soft_reset_window = 1;
     tb_top.u_env.set_ctrl(32'(1) << CtrlSoftReset);
     start = cycle;
     do begin
@@ -477,7 +476,6 @@ module slp_test_err;
     tb_top.pin_reset();
     tb_top.u_env.forget_jobs();
     tb_top.u_apb.allow_waits = 0;
-    soft_reset_window = 0;
     tb_top.u_env.cycles(4);
     tb_top.u_env.reg_read(RegStatus, value);
     check(value == 0, $sformatf("STATUS reads %h after the pin reset", value));

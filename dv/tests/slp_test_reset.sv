@@ -143,6 +143,7 @@ module slp_test_reset;
     logic [ApbDataW-1:0] value;
     longint unsigned start;
     int unsigned accepted;
+    int unsigned reset_cycles;
 
     for (int rep = 0; rep < 3; rep++) begin
       tb_top.u_env.start();
@@ -152,7 +153,7 @@ module slp_test_reset;
 
       tb_top.u_env.monitor_on = 0;
       tb_top.u_apb.allow_waits = 1;
-      soft_reset_window = 1;
+      reset_cycles = tb_top.engine_reset_cycles;
       tb_top.u_env.set_ctrl(32'(1) << CtrlSoftReset);
       tb_top.u_syn.expect_all_aborted();
       tb_top.u_syn.drop_unsent();
@@ -164,6 +165,10 @@ module slp_test_reset;
         tb_top.u_apb.read(RegCtrl, value);
       end while (value[CtrlSoftReset] && cycle - start < 100000);
       check(!value[CtrlSoftReset], "soft reset did not complete");
+`ifndef SLP_GATES
+      check(tb_top.engine_reset_cycles > reset_cycles,
+            "the port check of the engine reset never ran in the soft reset");
+`endif
       accepted = tb_top.u_syn.accepted;
       pending_request();
       tb_top.u_apb.read(RegIrqStatus, value);
@@ -175,7 +180,6 @@ module slp_test_reset;
       while (!tb_top.u_syn.idle() && cycle - start < 200000) tb_top.u_env.cycles(8);
       check(tb_top.u_syn.idle(), "requests left unsent or unanswered by the soft reset");
       tb_top.u_apb.allow_waits = 0;
-      soft_reset_window = 0;
       tb_top.u_env.reg_write(RegIrqStatus, 32'h7F);
 
       tb_top.u_env.forget_jobs();
@@ -202,7 +206,6 @@ module slp_test_reset;
       check(tb_top.u_syn.wait_q.size() >= 3, "the parser never had requests outstanding");
       tb_top.u_env.monitor_on = 0;
       tb_top.u_apb.allow_waits = 1;
-      soft_reset_window = 1;
       tb_top.u_env.set_ctrl(32'(1) << CtrlSoftReset);
       tb_top.u_syn.expect_all_aborted();
       tb_top.u_syn.drop_unsent();
@@ -212,7 +215,6 @@ module slp_test_reset;
       while (tb_top.u_syn.owed() != 0 && cycle - start < 300000) tb_top.u_env.cycles(8);
       check(tb_top.u_syn.owed() == 0, "requests left unanswered by the soft reset");
       tb_top.u_apb.allow_waits = 0;
-      soft_reset_window = 0;
       tb_top.u_env.reg_write(RegIrqStatus, 32'h7F);
       tb_top.u_env.forget_jobs();
       check_cleared("the soft reset");

@@ -603,7 +603,6 @@ module slp_test_saved;
         @(posedge tb_top.clk_i);
       end else begin
         tb_top.u_apb.allow_waits = 1;
-        soft_reset_window = 1;
         tb_top.u_env.set_ctrl(32'(1) << CtrlSoftReset);
         note($sformatf("SOFT_RESET written in cycle %0d", tb_top.u_apb.last_done_cycle));
         tb_top.u_syn.expect_all_aborted();
@@ -615,7 +614,6 @@ module slp_test_saved;
         check(!value[CtrlSoftReset], "soft reset did not complete");
         while (tb_top.u_syn.owed() != 0 && cycle - start < 200000) tb_top.u_env.cycles(1);
         tb_top.u_apb.allow_waits = 0;
-        soft_reset_window = 0;
         tb_top.u_env.forget_jobs();
       end
       mem_cfg = '{1, 40, 1, 40, 70, 70, 75, 20, 20, 50};

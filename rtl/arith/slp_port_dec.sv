@@ -313,6 +313,7 @@ module slp_port_dec
 
   // the oldest own request still owed a result
   slp_fifo #(
+      .PushUnchecked(1'b1),
       .Width(RobW),
       .Depth(RobDepth)
   ) u_res_idx (

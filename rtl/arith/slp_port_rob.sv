@@ -71,6 +71,8 @@ module slp_port_rob
 
   // the oldest residual block still owed
   slp_fifo #(
+      .PushUnchecked(1'b1),
+      .PopUnchecked(1'b1),
       .Width(RobW),
       .Depth(RobDepth)
   ) u_done_idx (

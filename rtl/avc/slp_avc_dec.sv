@@ -605,6 +605,7 @@ module slp_avc_dec
 
   // the body keeps one spare entry to stay a power of two deep
   slp_fifo #(
+      .PushUnchecked(1'b1),
       .Width($bits(slp_avc_desc_t)),
       .Depth(DescDepth)
   ) u_desc (

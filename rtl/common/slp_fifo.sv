@@ -1,8 +1,12 @@
 module slp_fifo #(
-    parameter  int unsigned Width  = 8,
-    parameter  int unsigned Depth  = 4,
-    localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter  int unsigned Width         = 8,
+    parameter  int unsigned Depth         = 4,
+    // set where the writer pushes without looking at push_ready_o
+    parameter  bit          PushUnchecked = 1'b0,
+    // set where the reader pops without looking at pop_valid_o
+    parameter  bit          PopUnchecked  = 1'b0,
+    localparam int unsigned PtrW          = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CountW        = $clog2(Depth + 1)
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -67,7 +71,14 @@ module slp_fifo #(
   end
 
   `SLP_ASSERT(count_in_range, count_q <= CountW'(Depth))
-  `SLP_ASSERT(no_push_when_full, push_valid_i && !push_ready_o |-> !push)
   `SLP_ASSERT_KNOWN(pop_valid_known, pop_valid_o)
+
+  // a clear drops the push and the pop of its cycle
+  if (PushUnchecked) begin : g_push_check
+    `SLP_ASSERT(push_has_room, push_valid_i && !clear_i |-> push_ready_o)
+  end
+  if (PopUnchecked) begin : g_pop_check
+    `SLP_ASSERT(pop_has_entry, pop_ready_i && !clear_i |-> pop_valid_o)
+  end
 
 endmodule

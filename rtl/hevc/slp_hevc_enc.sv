@@ -327,6 +327,8 @@ module slp_hevc_enc
 
   // sub-block counts of the blocks in flight, answered in order at each block's end
   slp_fifo #(
+      .PushUnchecked(1'b1),
+      .PopUnchecked(1'b1),
       .Width(SbCountW),
       .Depth(4)
   ) u_count (

@@ -43,6 +43,8 @@ module slp_job_sets
   assign pop = b_take && half_q;
 
   slp_fifo #(
+      .PushUnchecked(1'b1),
+      .PopUnchecked(1'b1),
       .Width($bits(set_t)),
       .Depth(Depth)
   ) u_sets (

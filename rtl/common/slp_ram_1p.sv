@@ -4,12 +4,15 @@ module slp_ram_1p #(
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
     input  logic             clk_i,
+    input  logic             rst_ni,
     input  logic             req_i,
     input  logic             we_i,
     input  logic [AddrW-1:0] addr_i,
     input  logic [Width-1:0] wdata_i,
     output logic [Width-1:0] rdata_o
 );
+
+  `include "slp_assert.svh"
 
   localparam int unsigned Bits = Width * Depth;
   localparam int unsigned MacroLimit = 4096;
@@ -43,5 +46,9 @@ module slp_ram_1p #(
 
     assign rdata_o = rdata_q;
   end
+
+  `SLP_ASSERT_KNOWN(ram_req_known, req_i)
+  `SLP_ASSERT(ram_access_known, req_i |-> !$isunknown({we_i, addr_i}))
+  `SLP_ASSERT(ram_addr_in_range, req_i |-> 32'(addr_i) < Depth)
 
 endmodule

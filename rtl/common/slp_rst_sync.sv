@@ -7,6 +7,8 @@ module slp_rst_sync #(
     output logic rst_no
 );
 
+  `include "slp_assert.svh"
+
   logic [Stages-1:0] sync_q;
 
   // asserts asynchronously on the pin, or on the clock for a requested clear;
@@ -22,5 +24,9 @@ module slp_rst_sync #(
   end
 
   assign rst_no = sync_q[Stages-1];
+
+  `SLP_ASSERT_KNOWN(clear_known, clear_i)
+  `SLP_ASSERT_KNOWN(rst_known, rst_no)
+  `SLP_ASSERT(clear_resets, clear_i |=> !rst_no)
 
 endmodule

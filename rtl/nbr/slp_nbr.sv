@@ -117,6 +117,7 @@ module slp_nbr
       .Depth(Words)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (ram_req),
       .we_i   (ram_we),
       .addr_i (ram_addr),

@@ -370,3 +370,81 @@ contexts of a set, when ``snap_pending`` rises and that a copy keeps the
 engine busy, host aborts against a job waiting for its saved-set read,
 descriptor checks of saved-set jobs, overlapping addresses and the job that
 a late timeout is charged to.
+
+Release review
+--------------
+
+Before release the RTL of both builds was reviewed against the interface and
+microarchitecture specifications. The review worked cases through the RTL
+and reported each fault with its failing case. Ids follow the review's
+numbering, and an S marks a case that the review suspected without showing
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RR5
+     - A B error response registered in the cycle in which an R error beat
+       was reported lowered BREADY for that cycle, although RREADY and
+       BREADY are specified high out of reset.
+     - medium
+     - ``slp_axi`` reports a read and a write error of one cycle in two
+       fields of its error report, and ``slp_job`` records the read error
+       where both name one job. BREADY no longer depends on the reports.
+     - ``axi_error_kinds`` (a read and a write error in one cycle, for two
+       jobs and for one), the memory's check of RREADY and BREADY in every
+       test, ``unit-axi``
+   * - RR6
+     - RREADY and BREADY stay high through the engine reset of a soft
+       reset, while the specification said that the ports behave as during
+       a pin reset.
+     - low
+     - Specification: the AXI4 manager is on the pin reset and idle after
+       the drain, so no response can arrive. The Reset section gives every
+       port's level in that reset and the cycle in which RREADY and BREADY
+       rise after a pin reset.
+     - ``reset_soft`` (outputs in the engine reset), the memory's check of
+       RREADY and BREADY through every soft reset (``reset_soft_parser``,
+       ``reset_phases``, ``saved_reset``)
+   * - RR8
+     - The FIFO checked that a push into a full queue is dropped, which
+       holds by construction, and nothing checked a pop of an empty queue,
+       so an instance that pushes or pops without the handshake could lose
+       an entry unseen.
+     - low
+     - The parameters ``PushUnchecked`` and ``PopUnchecked`` turn on
+       assertions that every push finds room and every pop finds an entry.
+       They are set at the five instances that rely on a bound instead of
+       the handshake.
+     - every test with assertions on (``unit-port``, ``unit-job``,
+       ``unit-hevc``, ``unit-avc``, ``make top``); a copy with the
+       own-result index queue of ``slp_port_dec`` cut to two entries fails
+       ``unit-port`` on the new assertion
+   * - RR10
+     - ``slp_rst_sync`` and ``slp_ram_1p`` had no assertions.
+     - low
+     - ``slp_ram_1p`` takes the reset for its checks and asserts a known
+       request, a known write enable and address, and an address below the
+       depth. ``slp_rst_sync`` asserts a known clear and output and the
+       reset in the cycle after a clear.
+     - ``unit-nbr``, ``unit-avc``, ``unit-job``, ``make top``
+   * - RRS2
+     - ``slp_job_sets`` pairs saved-set B responses with sets in order.
+       After a saved-set burst is reported by the bus timeout and never
+       answers, the next B response is paired with it, so later write
+       errors are charged to the wrong set kind and job.
+     - low
+     - No fix. Every AXI stream pairs its responses with its bursts in
+       issue order and keeps a timed-out burst until it answers, so
+       ``slp_axi`` charges that later response to the same wrong job, and a
+       late response cannot be told from a lost one. The specification
+       requires a pin reset after a bus timeout before later jobs are
+       trusted, and the README's known issues describe the case.
+     - specification rule (``ErrBusTimeout``), ``unit-axi`` (a set whose B
+       response never comes)

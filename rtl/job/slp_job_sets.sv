@@ -19,8 +19,9 @@ module slp_job_sets
 
   // Sets are written in command order as two bursts each, all with one ID, so their B
   // responses come back in that order too. The error report of slp_axi names the stream and
-  // the slot but not the kind, which is taken from here. A burst that the bus timeout retires
-  // may still answer later and shift this order, which the host must then reset anyway.
+  // the slot but not the kind, which is taken from here. A burst reported by the bus timeout
+  // keeps its place until it answers, as in slp_axi, so a late or lost response shifts this
+  // order in both until the pin reset that the host must then give.
   localparam int unsigned Depth = 4;
 
   typedef struct packed {

@@ -165,8 +165,11 @@ found by review, with its reason.
   only after the block before it has been coded.
 - After a bus time-out the lost transaction may still arrive later; the host
   must pin-reset the engine and the interconnect before trusting later jobs.
-  A late B response of a saved-set write can then also set or clear the
-  saved-set flags of a later job's completion record.
+  Every stream pairs its responses with its bursts in issue order and keeps
+  a timed-out burst until its response comes, so until that reset a late or
+  lost response shifts the pairing of that stream. Later read data, errors
+  and, for saved-set writes, the saved-set flags can then go to the wrong job
+  or set kind.
 - The two top levels share their pin list and their connections to the
   core, the syntax port and the engine through include files in
   `rtl/include`, which a reader has to open next to the top file.

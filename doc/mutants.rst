@@ -152,10 +152,6 @@ Results
      - ``slp_axi_wr_rec``
      - control
      - killed by ``unit-axi``
-   * - M12
-     - ``slp_axi_report``
-     - control
-     - killed by ``unit-axi``
    * - M13
      - ``slp_arith_enc``
      - control
@@ -228,6 +224,10 @@ Results
      - ``slp_port_front``
      - control
      - killed by ``unit-port``
+   * - M32
+     - ``slp_avc_enc``
+     - control
+     - killed by ``unit-avc``
 
 Survivors
 ---------
@@ -285,3 +285,13 @@ M31 was drawn to bring the table back to thirty rows, with the seed text
 The script adds rows of each kind until half of the total stand as control
 and half as data. With fourteen control rows and fifteen data rows standing,
 it drew one control line.
+
+M12 left the table when BREADY stopped depending on the error reports of
+``slp_axi_report``, because its line no longer holds an operator. M32 was
+drawn in its place with the seed text ``slipway-cabac mutants, third
+draw``::
+
+   dv/mutants/draw.py "slipway-cabac mutants, third draw" 30 dv/mutants/mutants.tsv
+
+Again fourteen control rows and fifteen data rows stood, so it drew one
+control line.

@@ -40,6 +40,7 @@ rtl/avc/slp_avc_dec_req.sv
 rtl/avc/slp_avc_dec.sv
 rtl/nbr/slp_nbr.sv
 rtl/hevc/slp_hevc_pkg.sv
+rtl/hevc/slp_hevc_dec_candidate.sv
 rtl/hevc/slp_hevc_dec_ctx.sv
 rtl/hevc/slp_hevc_dec_form.sv
 rtl/hevc/slp_hevc_dec_req.sv

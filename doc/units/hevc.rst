@@ -61,10 +61,10 @@ the results it was formed without.
 
 A result reaches the engine's context read in the cycle it arrives, because
 the request of that cycle depends on it. To keep that path short, the request
-side forms up to four candidate states from registers alone: the state with
-the changes that need no result (a decoded prefix, a last position, the end
-of a sub-block's remaining levels), and up to three states that a result can
-pick. The candidates are the phase after the prefix, the two outcomes of an
+side forms up to four candidate states from registers alone
+(``slp_hevc_dec_candidate``): the state with the changes that need no result
+(a decoded prefix, a last position, the end of a sub-block's remaining
+levels), and up to three states that a result can pick. The candidates are the phase after the prefix, the two outcomes of an
 alternative group, the end of the greater1 flags or of the sub-block, the
 greater2 flag skipped, and the three outcomes of a remaining-level group. A
 queued block starts in any candidate that leaves the walk idle, with the

@@ -27,13 +27,6 @@ module slp_hevc_dec_req
 
   `include "slp_assert.svh"
 
-  typedef enum logic [1:0] {
-    PickPre = 2'd0,
-    PickA   = 2'd1,
-    PickB   = 2'd2,
-    PickC   = 2'd3
-  } pick_e;
-
   localparam int unsigned Cands = 4;
 
   slp_hevc_seq_t seq_q;
@@ -49,7 +42,7 @@ module slp_hevc_dec_req
   slp_hevc_seq_t [Cands-1:0] cand;
   slp_hevc_kreset_t [Cands-1:0] cand_reset;
   logic [Cands-1:0] cand_take;
-  pick_e pick;
+  slp_hevc_pick_e pick;
   logic [2:0][1:0] cand_sb_src;
   slp_hevc_ctx_t [2:0] cand_ctx;
   slp_hevc_blk_ctx_t blk_ctx;
@@ -148,33 +141,9 @@ module slp_hevc_dec_req
 
   logic [3:0] cmax_held;
   logic rs_blk_held;
-  logic [2:0] sfx_total;
   logic pending_sig;
   logic pending_gt1;
   logic [3:0] ngt1;
-
-  function automatic logic [2:0] suffix_len(input logic [3:0] prefix);
-    return (prefix > 4'd3) ? 3'(prefix[3:1] - 3'd1) : 3'd0;
-  endfunction
-
-  // leave a finished sub-block for the next one in decoding order
-  function automatic slp_hevc_seq_t next_sub_block(input slp_hevc_seq_t s);
-    slp_hevc_seq_t t;
-    t = s;
-    t.last = 1'b0;
-    if (s.sb == '0) begin
-      t.ph = PhIdle;
-    end else begin
-      t.sb = s.sb - 1'b1;
-      if (s.sb == SbIdxW'(1)) begin
-        t.ph = PhSig;
-        t.n  = 4'd15;
-      end else begin
-        t.ph = PhCsbf;
-      end
-    end
-    return t;
-  endfunction
 
   assign cmax_held = {seq_q.blk.log2_size, 1'b0} - 4'd1;
 
@@ -226,164 +195,70 @@ module slp_hevc_dec_req
   assign kgt1_any = kgt1_any_q || (res_now && !fd && head.kind == DescGt1 && f_any);
 
   assign rs_blk_held = (rs_i.blk_id == seq_q.blk_id);
-  assign sfx_total = suffix_len(rs_i.x_prefix) + suffix_len(rs_i.y_prefix);
   assign pending_sig = (out_fresh == 2'd1) && (newest_kind == DescSig);
   assign pending_gt1 = (out_fresh == 2'd1) && (newest_kind == DescGt1);
   assign ngt1 = (ksig > 5'd8) ? 4'd8 : ksig[3:0];
 
-  // state changes that need no request. Each candidate comes from registers alone, so
-  // that its contexts are ready before the result that picks it.
-  always_comb begin
-    cand = {Cands{seq_q}};
-    cand_reset = '0;
-    cand_take = '0;
-    cand_sb_src = '0;
-
-    case (seq_q.ph)
-      PhLastX: begin
-        cand[PickA].ph = PhLastY;
-        cand[PickA].k  = '0;
-      end
-      PhLastY: begin
-        cand[PickA].ph = PhSuffix;
-        cand[PickA].k  = '0;
-      end
-      PhSuffix: begin
-        if (rs_blk_held && rs_i.pfx_done && sfx_total == 3'd0) begin
-          cand[PickPre].ph = PhLastWait;
-        end
-      end
-      PhLastWait: begin
-        if (rs_blk_held && rs_i.last_ready) begin
-          cand[PickPre].sb = rs_i.last_sb;
-          cand_sb_src[PickPre] = 2'd3;
-          cand[PickPre].last = 1'b1;
-          cand[PickPre].k = '0;
-          cand_reset[PickPre].sig_load = 1'b1;
-          cand_reset[PickPre].sig_one = 1'b1;
-          if (rs_i.last_pos == 4'd0) begin
-            cand[PickPre].ph = PhGt1;
-            cand[PickPre].g1_prev = kgt1_any_q;
-            cand_reset[PickPre].gt1_clear = 1'b1;
-          end else begin
-            cand[PickPre].ph = PhSig;
-            cand[PickPre].n  = rs_i.last_pos - 4'd1;
-          end
-        end
-      end
-      PhAltRes: begin
-        // csbf of this sub-block came from the request before the alt group
-        cand[PickA].ph = PhSig;
-        cand[PickA].n = 4'd13;
-        cand_reset[PickA].sig_load = 1'b1;
-        cand_sb_src[PickB] = 2'd1;
-        if (seq_q.sb != SbIdxW'(1)) begin
-          cand[PickB].sb = seq_q.sb - 1'b1;
-          cand[PickB].ph = PhAlt;
-        end else begin
-          cand[PickB].sb = '0;
-          cand[PickB].ph = PhSig;
-          cand[PickB].n = 4'd14;
-          cand_reset[PickB].sig_load = 1'b1;
-        end
-      end
-      PhGt1: begin
-        if (seq_q.k == '0) begin
-          cand[PickA] = next_sub_block(seq_q);
-          cand_reset[PickA].sig_load = (cand[PickA].ph == PhSig);
-          cand_sb_src[PickA] = {1'b0, seq_q.sb != '0};
-        end else begin
-          cand[PickA].ph = PhGt2;
-        end
-      end
-      PhGt2: begin
-        cand[PickA].ph = PhSign;
-        cand[PickA].k  = '0;
-      end
-      PhRem: begin
-        if (rs_blk_held && rs_i.sb == seq_q.sb && rs_i.gt_done && rs_i.plan.count == '0) begin
-          cand[PickPre] = next_sub_block(seq_q);
-          cand_reset[PickPre].sig_load = (cand[PickPre].ph == PhSig);
-          cand_sb_src[PickPre] = {1'b0, seq_q.sb != '0};
-        end
-      end
-      PhRemWait: begin
-        cand[PickA] = next_sub_block(seq_q);
-        cand_reset[PickA].sig_load = (cand[PickA].ph == PhSig);
-        cand_sb_src[PickA] = {1'b0, seq_q.sb != '0};
-
-        // a continuation behind a group of four ones runs, otherwise s1 is exact
-        if (seq_q.cont) begin
-          cand[PickB].cont = 1'b0;
-        end else begin
-          cand[PickB].ph = PhRemExact;
-          cand[PickB].use_s1 = 1'b1;
-        end
-        cand[PickC].ph = PhRemExact;
-        cand[PickC].use_s1 = 1'b0;
-        cand[PickC].doomed = seq_q.cont;
-        cand[PickC].cont = 1'b0;
-      end
-      default: ;
-    endcase
-
-    // a queued block starts as soon as the previous one has issued its last request
-    for (int c = 0; c < Cands; c++) begin
-      if (cand[c].ph == PhIdle && pend_valid_q) begin
-        cand[c].ph = PhLastX;
-        cand[c].blk = pend_q;
-        cand[c].blk_id = !seq_q.blk_id;
-        cand[c].k = '0;
-        cand[c].g1_prev = 1'b0;
-        cand_reset[c].term_clear = 1'b1;
-        cand_reset[c].gt1_clear = 1'b1;
-        cand_take[c] = 1'b1;
-      end
-    end
-  end
+  // state changes that need no request, each from registers alone, so that its contexts
+  // are ready before the result that picks it
+  slp_hevc_dec_candidate #(
+      .Candidates(Cands)
+  ) u_candidate (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .state_i        (seq_q),
+      .decoded_i      (rs_i),
+      .pending_i      (pend_q),
+      .pending_valid_i(pend_valid_q),
+      .gt1_one_seen_i (kgt1_any_q),
+      .candidate_o    (cand),
+      .reset_o        (cand_reset),
+      .start_o        (cand_take),
+      .table_o        (cand_sb_src)
+  );
 
   // the result picks one of them, late
   always_comb begin
-    pick = PickPre;
+    pick = PickBase;
     case (seq_q.ph)
       PhLastX: begin
         if (x_term || seq_q.k == 5'(seq_q.blk.log2_size)) begin
-          pick = PickA;
+          pick = PickFirst;
         end
       end
       PhLastY: begin
         if (y_term || seq_q.k == 5'(seq_q.blk.log2_size)) begin
-          pick = PickA;
+          pick = PickFirst;
         end
       end
       PhAltRes: begin
         if (out_fresh <= 2'd1) begin
-          pick = ((out_q == 2'd2) ? bin_res_i.value[0] : kcsbf_q) ? PickA : PickB;
+          pick = ((out_q == 2'd2) ? bin_res_i.value[0] : kcsbf_q) ? PickFirst : PickSecond;
         end
       end
       PhGt1: begin
         if (out_fresh > 2'd1) begin
-          pick = PickPre;
+          pick = PickBase;
         end else if (seq_q.k == '0) begin
           if (!pending_sig && ksig == '0) begin
-            pick = PickA;
+            pick = PickFirst;
           end
         end else if ({seq_q.k[3:0], 1'b0} >= {1'b0, ngt1}) begin
-          pick = PickA;
+          pick = PickFirst;
         end
       end
       PhGt2: begin
         if (out_fresh <= 2'd1 && !kgt1_any && !pending_gt1) begin
-          pick = PickA;
+          pick = PickFirst;
         end
       end
       PhRemWait: begin
         if (rem_done_now) begin
-          pick = PickA;
+          pick = PickFirst;
         end else if (rem_ones_now) begin
-          pick = PickB;
+          pick = PickSecond;
         end else if (rem_live) begin
-          pick = PickC;
+          pick = PickThird;
         end
       end
       default: ;
@@ -465,30 +340,26 @@ module slp_hevc_dec_req
         .ctx_o      (cand_ctx[c]),
         .ok_o       (cand_ok[c])
     );
-
-    `SLP_ASSERT(candidate_sub_block,
-                cand[c].blk_id == seq_q.blk_id |-> cand[c].sb == seq_q.sb - SbIdxW'(cand_sb_src[c]) ||
-                cand_sb_src[c] == 2'd3 && cand[c].sb == rs_i.last_sb)
   end
 
   // C takes the contexts of the first candidate, which it never reads
   always_comb begin
     case (pick)
-      PickA: begin
-        ctx = cand_ctx[PickA];
-        ctx_ok = cand_ok[PickA];
+      PickFirst: begin
+        ctx = cand_ctx[PickFirst];
+        ctx_ok = cand_ok[PickFirst];
       end
-      PickB: begin
-        ctx = cand_ctx[PickB];
-        ctx_ok = cand_ok[PickB];
+      PickSecond: begin
+        ctx = cand_ctx[PickSecond];
+        ctx_ok = cand_ok[PickSecond];
       end
-      PickC: begin
-        ctx = cand_ctx[PickPre];
+      PickThird: begin
+        ctx = cand_ctx[PickBase];
         ctx_ok = 1'b1;
       end
       default: begin
-        ctx = cand_ctx[PickPre];
-        ctx_ok = cand_ok[PickPre];
+        ctx = cand_ctx[PickBase];
+        ctx_ok = cand_ok[PickBase];
       end
     endcase
   end
@@ -503,13 +374,15 @@ module slp_hevc_dec_req
   slp_hevc_kreset_t [Cands-1:0] form_reset;
   slp_hevc_desc_t [Cands-1:0] form_desc;
 
-  assign form_ctx = {cand_ctx[PickPre], cand_ctx[PickB], cand_ctx[PickA], cand_ctx[PickPre]};
+  assign form_ctx = {
+    cand_ctx[PickBase], cand_ctx[PickSecond], cand_ctx[PickFirst], cand_ctx[PickBase]
+  };
 
   for (genvar c = 0; c < Cands; c++) begin : g_form
     slp_hevc_dec_form u_form (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .active_i       (pick == pick_e'(c)),
+        .active_i       (pick == slp_hevc_pick_e'(c)),
         .seq_i          (seq_q),
         .res_i          (cand[c]),
         .res_reset_i    (cand_reset[c]),

@@ -281,6 +281,15 @@ package slp_hevc_pkg;
     slp_rem_state_t s1;
   } slp_hevc_seq_t;
 
+  // candidate state changes of a cycle: the one that needs no result, then those that a
+  // result picks
+  typedef enum logic [1:0] {
+    PickBase   = 2'd0,
+    PickFirst  = 2'd1,
+    PickSecond = 2'd2,
+    PickThird  = 2'd3
+  } slp_hevc_pick_e;
+
   // knowledge resets that go with a state change
   typedef struct packed {
     logic sig_load;

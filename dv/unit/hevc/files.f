@@ -2,6 +2,7 @@
 rtl/pkg/slp_pkg.sv
 rtl/common/slp_fifo.sv
 rtl/hevc/slp_hevc_pkg.sv
+rtl/hevc/slp_hevc_dec_candidate.sv
 rtl/hevc/slp_hevc_dec_ctx.sv
 rtl/hevc/slp_hevc_dec_form.sv
 rtl/hevc/slp_hevc_dec_req.sv

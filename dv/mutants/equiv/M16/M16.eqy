@@ -5,16 +5,16 @@
 # res, nx, hold_nx_q and the knowledge resets is left unmatched,
 # together with the reset of the wrapper, and is proved as one sequential partition
 # from reset by PDR. Every other net is matched by name and proved as a cut point.
-# The ports of the flattened form and context instances are other names of the loop's
-# nets and are left unmatched as well. A matched rst_ni of an instance would become a
+# The ports of the flattened candidate, form and context instances are other names of
+# the loop's nets and are left unmatched as well. A matched rst_ni of an instance would become a
 # free input, and the loop would then start from any state rather than from reset.
 
 [gold]
-read_slang -DSYNTHESIS -I gold gold/slp_pkg.sv gold/slp_hevc_pkg.sv gold/slp_hevc_dec_ctx.sv gold/slp_hevc_dec_form.sv gold/slp_hevc_dec_req.sv dec_req_reset_wrap.sv --top dec_req_reset_wrap
+read_slang -DSYNTHESIS -I gold gold/slp_pkg.sv gold/slp_hevc_pkg.sv gold/slp_hevc_dec_candidate.sv gold/slp_hevc_dec_ctx.sv gold/slp_hevc_dec_form.sv gold/slp_hevc_dec_req.sv dec_req_reset_wrap.sv --top dec_req_reset_wrap
 prep -flatten -top dec_req_reset_wrap
 
 [gate]
-read_slang -DSYNTHESIS -I gate gate/slp_pkg.sv gate/slp_hevc_pkg.sv gate/slp_hevc_dec_ctx.sv gate/slp_hevc_dec_form.sv gate/slp_hevc_dec_req.sv dec_req_reset_wrap.sv --top dec_req_reset_wrap
+read_slang -DSYNTHESIS -I gate gate/slp_pkg.sv gate/slp_hevc_pkg.sv gate/slp_hevc_dec_candidate.sv gate/slp_hevc_dec_ctx.sv gate/slp_hevc_dec_form.sv gate/slp_hevc_dec_req.sv dec_req_reset_wrap.sv --top dec_req_reset_wrap
 prep -flatten -top dec_req_reset_wrap
 
 [match *]
@@ -80,6 +80,8 @@ gold-nomatch u_req.g_form*
 gate-nomatch u_req.g_form*
 gold-nomatch u_req.form_*
 gate-nomatch u_req.form_*
+gold-nomatch u_req.u_candidate.*
+gate-nomatch u_req.u_candidate.*
 gold-nomatch u_req.g_ctx*
 gate-nomatch u_req.g_ctx*
 gold-nomatch u_req.cand_ctx

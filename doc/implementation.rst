@@ -806,7 +806,7 @@ router's DRC report and met the clock at both corners:
      - 0 ps or more
 
 Its worst setup path at WC runs from the engine reset synchronizer
-(``u_core.u_eng_rst.sync_q[1]``) to ``u_hevc.u_res.q[225]``.
+(``u_core.u_eng_rst.sync_q[1]``) to ``u_hevc.u_res.state_q[225]``.
 
 Layout of the whole builds (``make pnr``, RTL of 3840839):
 

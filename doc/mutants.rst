@@ -240,13 +240,14 @@ wait. M05 survived once the H.265 encoder walk stopped emptying its record
 packet after an abort, and is killed again by a check that the walk is never
 idle while a block is under way.
 
-M16 sets ``ky_term_q`` at reset instead of clearing it. The flag is read only
-in the last-position phase, and every block enters that phase through a
-block start that clears it, as does a flush, so no test can see the fault.
+M16 sets ``y_prefix_ended_q`` at reset instead of clearing it. The flag is
+read only in the last-position phase, and every block enters that phase
+through a block start that clears it, as does a flush, so no test can see the
+fault.
 It was proved equivalent with eqy on the earlier request walk, but that
 proof no longer passed once the walk was restructured into registered
 candidate states and a late pick. The loop that carries the argument
-(``seq_q``, the candidates, the pick and the requests formed from them) was
+(``state_q``, the candidates, the pick and the requests formed from them) was
 left unmatched, while the ports of the flattened form and context instances,
 which are other names of the loop's nets, stayed matched. Their ``rst_ni``
 became a free cut point, so the loop started from any state rather than from

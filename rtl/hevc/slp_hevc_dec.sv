@@ -37,20 +37,20 @@ module slp_hevc_dec
   logic rec_stop;
   slp_hevc_desc_t head;
   logic take;
-  slp_hevc_rs_t rs;
-  logic sb_valid;
-  slp_hevc_sb_t sb;
-  slp_rem_raw_t [15:0] sb_rem;
+  slp_hevc_decoded_t decoded;
+  logic sub_block_valid;
+  slp_hevc_sb_t sub_block;
+  slp_rem_raw_t [15:0] sub_block_rem;
   logic hdr_valid;
   slp_rec_hdr_t hdr;
   logic hdr_blk_id;
   logic [1:0] busy_blk;
   logic [5:0] rec_used;
   logic bad_req;
-  slp_err_ev_t res_err;
+  slp_err_ev_t result_err;
   slp_err_ev_t rec_err;
   logic req_idle;
-  logic res_idle;
+  logic result_idle;
   logic rec_idle;
 
   assign flush = abort_i || job_start_i;
@@ -72,7 +72,7 @@ module slp_hevc_dec
       .bin_res_valid_i(bin_res_valid_i),
       .head_o         (head),
       .take_o         (take),
-      .rs_i           (rs),
+      .decoded_i      (decoded),
       .rec_used_i     (rec_used),
       .busy_blk_o     (busy_blk),
       .bad_req_o      (bad_req),
@@ -80,45 +80,45 @@ module slp_hevc_dec
   );
 
   slp_hevc_dec_res u_res (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush),
-      .sign_hiding_i(job_cfg_i.sign_hiding),
-      .head_i       (head),
-      .take_i       (take),
-      .bin_res_i    (bin_res_i),
-      .rs_o         (rs),
-      .sb_valid_o   (sb_valid),
-      .sb_o         (sb),
-      .sb_rem_o     (sb_rem),
-      .hdr_valid_o  (hdr_valid),
-      .hdr_o        (hdr),
-      .hdr_blk_id_o (hdr_blk_id),
-      .err_o        (res_err),
-      .idle_o       (res_idle)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush),
+      .sign_hiding_i    (job_cfg_i.sign_hiding),
+      .head_i           (head),
+      .take_i           (take),
+      .bin_res_i        (bin_res_i),
+      .decoded_o        (decoded),
+      .sub_block_valid_o(sub_block_valid),
+      .sub_block_o      (sub_block),
+      .sub_block_rem_o  (sub_block_rem),
+      .hdr_valid_o      (hdr_valid),
+      .hdr_o            (hdr),
+      .hdr_blk_id_o     (hdr_blk_id),
+      .err_o            (result_err),
+      .idle_o           (result_idle)
   );
 
   slp_hevc_dec_rec #(
       .Depth(RecDepth)
   ) u_rec (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush),
-      .sb_valid_i     (sb_valid && !rec_stop),
-      .sb_i           (sb),
-      .sb_rem_i       (sb_rem),
-      .hdr_valid_i    (hdr_valid && !rec_stop),
-      .hdr_i          (hdr),
-      .hdr_blk_id_i   (hdr_blk_id),
-      .busy_blk_i     (busy_blk),
-      .rec_o          (rec_o),
-      .rec_valid_o    (rec_valid_o),
-      .rec_ready_i    (rec_ready_i),
-      .done_valid_o   (done_valid_o),
-      .done_sb_count_o(done_sb_count_o),
-      .used_o         (rec_used),
-      .err_o          (rec_err),
-      .idle_o         (rec_idle)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush),
+      .sub_block_valid_i(sub_block_valid && !rec_stop),
+      .sub_block_i      (sub_block),
+      .sub_block_rem_i  (sub_block_rem),
+      .hdr_valid_i      (hdr_valid && !rec_stop),
+      .hdr_i            (hdr),
+      .hdr_blk_id_i     (hdr_blk_id),
+      .busy_blk_i       (busy_blk),
+      .rec_o            (rec_o),
+      .rec_valid_o      (rec_valid_o),
+      .rec_ready_i      (rec_ready_i),
+      .done_valid_o     (done_valid_o),
+      .done_sb_count_o  (done_sb_count_o),
+      .used_o           (rec_used),
+      .err_o            (rec_err),
+      .idle_o           (rec_idle)
   );
 
   // first error of the job, then everything stops until the abort
@@ -128,8 +128,8 @@ module slp_hevc_dec
       if (bad_req) begin
         err_o.valid = 1'b1;
         err_o.code  = ErrRequest;
-      end else if (res_err.valid) begin
-        err_o = res_err;
+      end else if (result_err.valid) begin
+        err_o = result_err;
       end else if (rec_err.valid) begin
         err_o = rec_err;
       end
@@ -152,7 +152,7 @@ module slp_hevc_dec
   end
 
   assign done_cbf_o = 1'b1;
-  assign idle_o = req_idle && res_idle && rec_idle;
+  assign idle_o = req_idle && result_idle && rec_idle;
 
   `SLP_ASSERT(err_is_event, err_o.valid |=> !err_o.valid || flush)
   `SLP_ASSERT_KNOWN(req_valid_known, bin_req_valid_o)

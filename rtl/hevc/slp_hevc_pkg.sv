@@ -219,7 +219,7 @@ package slp_hevc_pkg;
   // steps needs no adder between its decisions: the level being parsed is the last one, one
   // suffix bin is left, and the base level of the current level
   typedef struct packed {
-    slp_rem_state_t st;
+    slp_rem_state_t state;
     logic last;
     logic left_one;
     logic [1:0] base;
@@ -233,15 +233,15 @@ package slp_hevc_pkg;
     logic start;
     logic blk_id;
     slp_resid_t resid;
-    logic [SbIdxW-1:0] sb;
+    logic [SbIdxW-1:0] sub_block;
     logic [3:0] pos;
     logic [2:0] count;
-    logic dc_var;
+    logic infer_dc;
     logic [2:0] skip;
-    slp_rem_state_t grp_src;
-    slp_rem_plan_t grp_plan;
-    logic [2:0] grp_skip;
-    slp_rem_state_t [3:0] grp_mid;
+    slp_rem_state_t group_source;
+    slp_rem_plan_t group_plan;
+    logic [2:0] group_skip;
+    slp_rem_state_t [3:0] group_mid;
     logic [15:0] done_mask;
     logic [15:0] err_mask;
   } slp_hevc_desc_t;
@@ -265,21 +265,23 @@ package slp_hevc_pkg;
     PhRemExact = 4'd14
   } slp_hevc_phase_e;
 
-  // state of the decoder request walk
+  // state of the decoder request walk. The issued count is of prefix pairs, suffix bins,
+  // greater1 groups or signs, by phase. A doomed group is a continuation that its
+  // predecessor's result has already made void.
   typedef struct packed {
-    slp_hevc_phase_e ph;
+    slp_hevc_phase_e phase;
     slp_resid_t blk;
     logic blk_id;
-    logic [4:0] k;
-    logic [SbIdxW-1:0] sb;
-    logic last;
-    logic [3:0] n;
-    logic g1_prev;
-    logic cont;
+    logic [4:0] issued;
+    logic [SbIdxW-1:0] sub_block;
+    logic has_last;
+    logic [3:0] sig_pos;
+    logic prev_gt1_one;
+    logic continued;
     logic doomed;
-    logic use_s1;
-    slp_rem_state_t s1;
-  } slp_hevc_seq_t;
+    logic use_ones_state;
+    slp_rem_state_t ones_state;
+  } slp_hevc_walk_t;
 
   // candidate state changes of a cycle: the one that needs no result, then those that a
   // result picks
@@ -290,13 +292,13 @@ package slp_hevc_pkg;
     PickThird  = 2'd3
   } slp_hevc_pick_e;
 
-  // knowledge resets that go with a state change
+  // resets of what the results have shown, that go with a state change
   typedef struct packed {
-    logic sig_load;
-    logic sig_one;
-    logic gt1_clear;
-    logic term_clear;
-  } slp_hevc_kreset_t;
+    logic sig_count_load;
+    logic sig_count_one;
+    logic gt1_one_clear;
+    logic prefix_end_clear;
+  } slp_hevc_known_reset_t;
 
   // context indices of a walk state and whether the first equals the second or third
   typedef struct packed {
@@ -354,7 +356,7 @@ package slp_hevc_pkg;
     logic [15:0] sig;
     logic [4:0] sig_count;
     logic [7:0] gt1;
-    logic [2:0] g2_rank;
+    logic [2:0] gt2_rank;
     logic gt2;
     logic [15:0] sign;
     logic hidden;
@@ -421,21 +423,21 @@ package slp_hevc_pkg;
   // decoded state that the request side reads back, all registered
   typedef struct packed {
     logic blk_id;
-    logic pfx_done;
+    logic prefix_done;
     logic [3:0] x_prefix;
     logic [3:0] y_prefix;
     logic last_ready;
     logic [SbIdxW-1:0] last_sb;
     logic [3:0] last_pos;
     logic [63:0] csbf;
-    logic [SbIdxW-1:0] sb;
+    logic [SbIdxW-1:0] sub_block;
     logic sig_done;
     logic [4:0] sig_count;
     logic hidden;
     logic gt_done;
     slp_rem_plan_t plan;
     slp_rem_state_t rem;
-  } slp_hevc_rs_t;
+  } slp_hevc_decoded_t;
 
   // position of scan index i in a square of side 1 << log2_side (0 to 3), as {y, x}
   function automatic logic [5:0] scan_pos(input logic [1:0] log2_side, input logic [1:0] scan_idx,
@@ -669,10 +671,10 @@ package slp_hevc_pkg;
   endfunction
 
   function automatic slp_rem_state_t rem_start(input logic [RemCountW-1:0] count);
-    slp_rem_state_t st;
-    st = '0;
-    st.done = (count == '0);
-    return st;
+    slp_rem_state_t state;
+    state = '0;
+    state.done = (count == '0);
+    return state;
   endfunction
 
   // value of a finished coeff_abs_level_remaining, saturated to 16 bits
@@ -688,133 +690,137 @@ package slp_hevc_pkg;
   endfunction
 
   // one bypass bin of the remaining-level phase; finished reports a completed value
-  function automatic slp_rem_state_t rem_step(input slp_rem_state_t st, input slp_rem_plan_t plan,
-                                              input logic bin, output logic finished,
-                                              output slp_rem_raw_t raw);
-    slp_rem_state_t nx;
-    logic [4:0] len;
+  function automatic slp_rem_state_t rem_step(input slp_rem_state_t state,
+                                              input slp_rem_plan_t plan, input logic bin,
+                                              output logic finished, output slp_rem_raw_t raw);
+    slp_rem_state_t after;
+    logic [4:0] length;
     logic [1:0] base;
     logic grow;
-    nx = st;
+    after = state;
     finished = 1'b0;
     raw = '0;
-    len = (st.ones < 5'd3) ? 5'(st.rice) : st.ones - 5'd3 + 5'(st.rice);
-    if (st.done) begin
-      return nx;
+    length = (state.ones < 5'd3) ? 5'(state.rice) : state.ones - 5'd3 + 5'(state.rice);
+    if (state.done) begin
+      return after;
     end
-    if (!st.suffix) begin
+    if (!state.suffix) begin
       if (bin) begin
-        if (st.ones == 5'(HevcRemPrefixMax)) begin
-          nx.err = 1'b1;
+        if (state.ones == 5'(HevcRemPrefixMax)) begin
+          after.err = 1'b1;
         end else begin
-          nx.ones = st.ones + 5'd1;
+          after.ones = state.ones + 5'd1;
         end
-      end else if (len == '0) begin
+      end else if (length == '0) begin
         finished = 1'b1;
       end else begin
-        nx.suffix = 1'b1;
-        nx.left = len;
-        nx.acc = '0;
+        after.suffix = 1'b1;
+        after.left = length;
+        after.acc = '0;
       end
     end else begin
-      nx.acc   = {st.acc[RemAccW-2:0], bin};
-      nx.left  = st.left - 5'd1;
-      finished = (st.left == 5'd1);
+      after.acc  = {state.acc[RemAccW-2:0], bin};
+      after.left = state.left - 5'd1;
+      finished   = (state.left == 5'd1);
     end
     if (finished) begin
-      raw.ones = nx.ones;
-      raw.rice = st.rice;
-      raw.acc = nx.acc;
+      raw.ones = after.ones;
+      raw.rice = state.rice;
+      raw.acc = after.acc;
 
       // the rice parameter grows when base + value > 3 << rice; a prefix of three
       // or more ones always makes the level large enough
-      base = rem_base(plan.has3, plan.twos, st.idx);
-      grow = (nx.ones >= 5'd3) ||
-          ({2'b0, nx.acc[4:0]} + 7'(base) > (7'(5'd3 - nx.ones) << st.rice));
-      nx.rice = (grow && st.rice != 3'd4) ? st.rice + 3'd1 : st.rice;
-      nx.idx = st.idx + 1'b1;
-      nx.suffix = 1'b0;
-      nx.ones = '0;
-      nx.left = '0;
-      nx.acc = '0;
-      nx.done = (st.idx + 1'b1 == plan.count);
+      base = rem_base(plan.has3, plan.twos, state.idx);
+      grow = (after.ones >= 5'd3) ||
+          ({2'b0, after.acc[4:0]} + 7'(base) > (7'(5'd3 - after.ones) << state.rice));
+      after.rice = (grow && state.rice != 3'd4) ? state.rice + 3'd1 : state.rice;
+      after.idx = state.idx + 1'b1;
+      after.suffix = 1'b0;
+      after.ones = '0;
+      after.left = '0;
+      after.acc = '0;
+      after.done = (state.idx + 1'b1 == plan.count);
     end
-    return nx;
+    return after;
   endfunction
 
-  function automatic slp_rem_fast_t rem_fast_in(input slp_rem_state_t st,
+  function automatic slp_rem_fast_t rem_fast_in(input slp_rem_state_t state,
                                                 input slp_rem_plan_t plan);
-    slp_rem_fast_t x;
-    x.st = st;
-    x.last = (st.idx + 1'b1 == plan.count);
-    x.left_one = (st.left == 5'd1);
-    x.base = rem_base(plan.has3, plan.twos, st.idx);
-    return x;
+    slp_rem_fast_t fast;
+    fast.state = state;
+    fast.last = (state.idx + 1'b1 == plan.count);
+    fast.left_one = (state.left == 5'd1);
+    fast.base = rem_base(plan.has3, plan.twos, state.idx);
+    return fast;
   endfunction
 
   // rem_step on a state with its flags. The suffix length is 0 exactly when rice is 0 and
   // at most three ones were seen, and 1 for rice 1 below four ones or for four ones and
   // rice 0, so neither test waits for the length adder.
-  function automatic slp_rem_fast_t rem_fast_step(input slp_rem_fast_t x, input slp_rem_plan_t plan,
-                                                  input logic bin, output logic finished,
-                                                  output slp_rem_raw_t raw);
-    slp_rem_fast_t y;
-    logic [4:0] len;
-    logic len_zero;
-    logic len_one;
+  function automatic slp_rem_fast_t rem_fast_step(input slp_rem_fast_t fast,
+                                                  input slp_rem_plan_t plan, input logic bin,
+                                                  output logic finished, output slp_rem_raw_t raw);
+    slp_rem_fast_t after;
+    logic [4:0] length;
+    logic length_zero;
+    logic length_one;
     logic grow;
-    y = x;
+    after = fast;
     finished = 1'b0;
     raw = '0;
-    len = '0;
-    len_zero = 1'b0;
-    len_one = 1'b0;
+    length = '0;
+    length_zero = 1'b0;
+    length_one = 1'b0;
     grow = 1'b0;
-    if (!x.st.done) begin
-      len = (x.st.ones < 5'd3) ? 5'(x.st.rice) : x.st.ones - 5'd3 + 5'(x.st.rice);
-      len_zero = (x.st.rice == 3'd0) && (x.st.ones <= 5'd3);
-      len_one = (x.st.ones < 5'd3) ? (x.st.rice == 3'd1) :
-          ((x.st.ones == 5'd3 && x.st.rice == 3'd1) || (x.st.ones == 5'd4 && x.st.rice == 3'd0));
-      if (!x.st.suffix) begin
+    if (!fast.state.done) begin
+      length = (fast.state.ones < 5'd3) ? 5'(fast.state.rice) :
+          fast.state.ones - 5'd3 + 5'(fast.state.rice);
+      length_zero = (fast.state.rice == 3'd0) && (fast.state.ones <= 5'd3);
+      length_one = (fast.state.ones < 5'd3) ? (fast.state.rice == 3'd1) :
+          ((fast.state.ones == 5'd3 && fast.state.rice == 3'd1) ||
+           (fast.state.ones == 5'd4 && fast.state.rice == 3'd0));
+      if (!fast.state.suffix) begin
         if (bin) begin
-          if (x.st.ones == 5'(HevcRemPrefixMax)) begin
-            y.st.err = 1'b1;
+          if (fast.state.ones == 5'(HevcRemPrefixMax)) begin
+            after.state.err = 1'b1;
           end else begin
-            y.st.ones = x.st.ones + 5'd1;
+            after.state.ones = fast.state.ones + 5'd1;
           end
-        end else if (len_zero) begin
+        end else if (length_zero) begin
           finished = 1'b1;
         end else begin
-          y.st.suffix = 1'b1;
-          y.st.left = len;
-          y.st.acc = '0;
-          y.left_one = len_one;
+          after.state.suffix = 1'b1;
+          after.state.left = length;
+          after.state.acc = '0;
+          after.left_one = length_one;
         end
       end else begin
-        y.st.acc   = {x.st.acc[RemAccW-2:0], bin};
-        y.st.left  = x.st.left - 5'd1;
-        y.left_one = (x.st.left == 5'd2);
-        finished   = x.left_one;
+        after.state.acc = {fast.state.acc[RemAccW-2:0], bin};
+        after.state.left = fast.state.left - 5'd1;
+        after.left_one = (fast.state.left == 5'd2);
+        finished = fast.left_one;
       end
       if (finished) begin
-        raw.ones = y.st.ones;
-        raw.rice = x.st.rice;
-        raw.acc = y.st.acc;
-        grow = (y.st.ones >= 5'd3) ||
-            ({2'b0, y.st.acc[4:0]} + 7'(x.base) > (7'(5'd3 - y.st.ones) << x.st.rice));
-        y.st.rice = (grow && x.st.rice != 3'd4) ? x.st.rice + 3'd1 : x.st.rice;
-        y.st.idx = x.st.idx + 1'b1;
-        y.st.suffix = 1'b0;
-        y.st.ones = '0;
-        y.st.left = '0;
-        y.st.acc = '0;
-        y.st.done = x.last;
-        y.last = (x.st.idx + 5'd2 == plan.count);
-        y.left_one = 1'b0;
-        y.base = rem_base(plan.has3, plan.twos, x.st.idx + 1'b1);
+        raw.ones = after.state.ones;
+        raw.rice = fast.state.rice;
+        raw.acc = after.state.acc;
+        grow = (after.state.ones >= 5'd3) ||
+            ({2'b0, after.state.acc[4:0]} + 7'(fast.base) >
+             (7'(5'd3 - after.state.ones) << fast.state.rice));
+        after.state.rice =
+            (grow && fast.state.rice != 3'd4) ? fast.state.rice + 3'd1 : fast.state.rice;
+        after.state.idx = fast.state.idx + 1'b1;
+        after.state.suffix = 1'b0;
+        after.state.ones = '0;
+        after.state.left = '0;
+        after.state.acc = '0;
+        after.state.done = fast.last;
+        after.last = (fast.state.idx + 5'd2 == plan.count);
+        after.left_one = 1'b0;
+        after.base = rem_base(plan.has3, plan.twos, fast.state.idx + 1'b1);
       end
     end
-    return y;
+    return after;
   endfunction
 
   // last_sig_coeff prefix of a coordinate
@@ -868,74 +874,74 @@ package slp_hevc_pkg;
   // of the group are signs
   /* verilator lint_off UNUSEDSIGNAL */
   // the finished flag and raw value of each step serve the result side only
-  function automatic slp_rem_state_t rem_pair(input slp_rem_state_t st, input slp_rem_plan_t plan,
-                                              input logic [2:0] skip, input logic [2:0] first,
-                                              input logic [1:0] pair);
-    slp_rem_fast_t cur;
+  function automatic slp_rem_state_t rem_pair(input slp_rem_state_t state,
+                                              input slp_rem_plan_t plan, input logic [2:0] skip,
+                                              input logic [2:0] first, input logic [1:0] pair);
+    slp_rem_fast_t current;
     logic finished;
     slp_rem_raw_t raw;
-    cur = rem_fast_in(st, plan);
+    current = rem_fast_in(state, plan);
     for (int b = 0; b < 2; b++) begin
-      if (first + 3'(b) >= skip && !cur.st.done) begin
-        cur = rem_fast_step(cur, plan, pair[b], finished, raw);
+      if (first + 3'(b) >= skip && !current.state.done) begin
+        current = rem_fast_step(current, plan, pair[b], finished, raw);
       end
     end
-    return cur.st;
+    return current.state;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // parse state after a group of four whose bins after the skip signs are all 1, in closed
   // form: ones run on in the prefix, or finish the suffix and start the next prefix, so at
   // most one level ends
-  function automatic slp_rem_state_t rem_ones(input slp_rem_state_t st, input slp_rem_plan_t plan,
-                                              input logic [2:0] skip);
-    slp_rem_state_t nx;
-    logic [2:0] n;
-    logic [2:0] k;
+  function automatic slp_rem_state_t rem_ones(input slp_rem_state_t state,
+                                              input slp_rem_plan_t plan, input logic [2:0] skip);
+    slp_rem_state_t after;
+    logic [2:0] level_bins;
+    logic [2:0] suffix_left;
     logic [5:0] total;
     logic [4:0] acc;
     logic [1:0] base;
     logic grow;
-    nx = st;
-    n = (skip >= 3'd4) ? 3'd0 : 3'd4 - skip;
-    k = 3'(st.left);
-    total = 6'(st.ones) + 6'(n);
-    acc = 5'(st.acc << k) | ((5'd1 << k) - 5'd1);
-    base = rem_base(plan.has3, plan.twos, st.idx);
-    grow = (st.ones >= 5'd3) || ({2'b0, acc} + 7'(base) > (7'(5'd3 - st.ones) << st.rice));
-    if (st.done || n == 3'd0) begin
-      nx = st;
-    end else if (!st.suffix) begin
+    after = state;
+    level_bins = (skip >= 3'd4) ? 3'd0 : 3'd4 - skip;
+    suffix_left = 3'(state.left);
+    total = 6'(state.ones) + 6'(level_bins);
+    acc = 5'(state.acc << suffix_left) | ((5'd1 << suffix_left) - 5'd1);
+    base = rem_base(plan.has3, plan.twos, state.idx);
+    grow = (state.ones >= 5'd3) || ({2'b0, acc} + 7'(base) > (7'(5'd3 - state.ones) << state.rice));
+    if (state.done || level_bins == 3'd0) begin
+      after = state;
+    end else if (!state.suffix) begin
       if (total > 6'(HevcRemPrefixMax)) begin
-        nx.ones = 5'(HevcRemPrefixMax);
-        nx.err  = 1'b1;
+        after.ones = 5'(HevcRemPrefixMax);
+        after.err  = 1'b1;
       end else begin
-        nx.ones = 5'(total);
+        after.ones = 5'(total);
       end
-    end else if (st.left > 5'(n)) begin
-      nx.acc  = (st.acc << n) | ((RemAccW'(1) << n) - RemAccW'(1));
-      nx.left = st.left - 5'(n);
+    end else if (state.left > 5'(level_bins)) begin
+      after.acc  = (state.acc << level_bins) | ((RemAccW'(1) << level_bins) - RemAccW'(1));
+      after.left = state.left - 5'(level_bins);
     end else begin
-      nx.rice = (grow && st.rice != 3'd4) ? st.rice + 3'd1 : st.rice;
-      nx.idx = st.idx + 1'b1;
-      nx.suffix = 1'b0;
-      nx.left = '0;
-      nx.acc = '0;
-      nx.done = (st.idx + 1'b1 == plan.count);
-      nx.ones = nx.done ? 5'd0 : 5'(n - k);
+      after.rice = (grow && state.rice != 3'd4) ? state.rice + 3'd1 : state.rice;
+      after.idx = state.idx + 1'b1;
+      after.suffix = 1'b0;
+      after.left = '0;
+      after.acc = '0;
+      after.done = (state.idx + 1'b1 == plan.count);
+      after.ones = after.done ? 5'd0 : 5'(level_bins - suffix_left);
     end
-    return nx;
+    return after;
   endfunction
 
   // done flags of a group of four by pattern, in one piece, for checks
   /* verilator lint_off UNUSEDSIGNAL */
   // the commit table and the state after four ones are not read here
-  function automatic logic [15:0] rem_done_mask(input slp_rem_state_t st, input slp_rem_plan_t plan,
-                                                input logic [2:0] skip);
+  function automatic logic [15:0] rem_done_mask(input slp_rem_state_t state,
+                                                input slp_rem_plan_t plan, input logic [2:0] skip);
     logic [15:0][2:0] commit;
     logic [15:0] done_mask;
     slp_rem_state_t ones_state;
-    rem_group_ref(st, plan, skip, commit, done_mask, ones_state);
+    rem_group_ref(state, plan, skip, commit, done_mask, ones_state);
     return done_mask;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -943,59 +949,59 @@ package slp_hevc_pkg;
   // commit counts of a bypass group of four whose first skip bins are signs
   /* verilator lint_off UNUSEDSIGNAL */
   // the finished flag and raw value of each step serve the result side only
-  function automatic void rem_group(input slp_rem_state_t st, input slp_rem_plan_t plan,
+  function automatic void rem_group(input slp_rem_state_t state, input slp_rem_plan_t plan,
                                     input logic [2:0] skip, output logic [15:0][2:0] commit,
                                     output logic [15:0] done_mask,
                                     output slp_rem_state_t ones_state);
-    slp_rem_fast_t cur;
+    slp_rem_fast_t current;
     logic finished;
     slp_rem_raw_t raw;
     logic [2:0] used;
-    ones_state = st;
+    ones_state = state;
     for (int p = 0; p < 16; p++) begin
-      cur  = rem_fast_in(st, plan);
+      current = rem_fast_in(state, plan);
       used = '0;
       for (int b = 0; b < 4; b++) begin
         if (3'(b) < skip) begin
           used = used + 3'd1;
-        end else if (!cur.st.done) begin
+        end else if (!current.state.done) begin
           used = used + 3'd1;
-          cur  = rem_fast_step(cur, plan, p[b], finished, raw);
+          current = rem_fast_step(current, plan, p[b], finished, raw);
         end
       end
       commit[p] = used;
-      done_mask[p] = cur.st.done;
+      done_mask[p] = current.state.done;
       if (p == 15) begin
-        ones_state = cur.st;
+        ones_state = current.state;
       end
     end
   endfunction
 
   // the same tables one plain step at a time, for checks
-  function automatic void rem_group_ref(input slp_rem_state_t st, input slp_rem_plan_t plan,
+  function automatic void rem_group_ref(input slp_rem_state_t state, input slp_rem_plan_t plan,
                                         input logic [2:0] skip, output logic [15:0][2:0] commit,
                                         output logic [15:0] done_mask,
                                         output slp_rem_state_t ones_state);
-    slp_rem_state_t cur;
+    slp_rem_state_t current;
     logic finished;
     slp_rem_raw_t raw;
     logic [2:0] used;
-    ones_state = st;
+    ones_state = state;
     for (int p = 0; p < 16; p++) begin
-      cur  = st;
+      current = state;
       used = '0;
       for (int b = 0; b < 4; b++) begin
         if (3'(b) < skip) begin
           used = used + 3'd1;
-        end else if (!cur.done) begin
+        end else if (!current.done) begin
           used = used + 3'd1;
-          cur  = rem_step(cur, plan, p[b], finished, raw);
+          current = rem_step(current, plan, p[b], finished, raw);
         end
       end
       commit[p] = used;
-      done_mask[p] = cur.done;
+      done_mask[p] = current.done;
       if (p == 15) begin
-        ones_state = cur;
+        ones_state = current;
       end
     end
   endfunction
@@ -1003,26 +1009,48 @@ package slp_hevc_pkg;
 
   function automatic slp_hevc_sb_ctx_t sb_contexts(
       input logic [2:0] log2_size, input logic [1:0] c_idx, input logic [1:0] scan_idx,
-      input logic [63:0] map, input logic [SbIdxW-1:0] sb);
-    slp_hevc_sb_ctx_t t;
-    logic [1:0] wl;
+      input logic [63:0] map, input logic [SbIdxW-1:0] sub_block);
+    slp_hevc_sb_ctx_t contexts;
+    logic [1:0] log2_sb_width;
     logic [5:0] pos;
     logic [1:0] nbr;
     logic [15:0][4:0] local_sig;
-    wl  = 2'(log2_size - 3'd2);
-    pos = scan_pos(wl, scan_idx, sb);
-    nbr = csbf_nbr(map, wl, pos);
-    t   = '0;
+    log2_sb_width = 2'(log2_size - 3'd2);
+    pos = scan_pos(log2_sb_width, scan_idx, sub_block);
+    nbr = csbf_nbr(map, log2_sb_width, pos);
+    contexts = '0;
     // equal offsets give equal contexts, and the offsets are compared before the add
     for (int n = 0; n < 16; n++) begin
       local_sig[n] = sig_local(log2_size, c_idx, scan_idx, pos, 4'(n), nbr);
-      t.sig[n] = CtxW'(HevcSig) + CtxW'(local_sig[n]) + ((c_idx != 2'd0) ? CtxW'(27) : CtxW'(0));
+      contexts.sig[n] = CtxW'(HevcSig) + CtxW'(local_sig[n]) +
+          ((c_idx != 2'd0) ? CtxW'(27) : CtxW'(0));
     end
     for (int n = 1; n < 16; n++) begin
-      t.same_below[n] = (local_sig[n] == local_sig[n-1]);
+      contexts.same_below[n] = (local_sig[n] == local_sig[n-1]);
     end
-    t.csbf = csbf_ctx(c_idx, nbr);
-    return t;
+    contexts.csbf = csbf_ctx(c_idx, nbr);
+    return contexts;
+  endfunction
+
+  function automatic slp_hevc_blk_ctx_t block_contexts(input logic [2:0] log2_size,
+                                                       input logic [1:0] c_idx);
+    slp_hevc_blk_ctx_t contexts;
+    contexts = '0;
+    for (int y = 0; y < 2; y++) begin
+      for (int b = 0; b < 16; b++) begin
+        contexts.last[y][b] = last_ctx(log2_size, c_idx, y != 0, 4'(b));
+      end
+      for (int b = 0; b < 15; b++) begin
+        contexts.last_same_next[y][b] = (contexts.last[y][b] == contexts.last[y][b+1]);
+      end
+    end
+    for (int i = 0; i < 16; i++) begin
+      contexts.gt1[i] = gt1_ctx(c_idx, 2'(i / 4), 2'(i % 4));
+    end
+    for (int i = 0; i < 4; i++) begin
+      contexts.gt2[i] = gt2_ctx(c_idx, 2'(i));
+    end
+    return contexts;
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -1030,71 +1058,74 @@ package slp_hevc_pkg;
   // contexts of a walk state from the sub-block tables of its sub-block and the one
   // before it; the greater1 flags after the first group take ctx[0] before a 1 was seen
   // and ctx[2] after
-  function automatic slp_hevc_blk_ctx_t block_contexts(input logic [2:0] log2_size,
-                                                       input logic [1:0] c_idx);
-    slp_hevc_blk_ctx_t t;
-    t = '0;
-    for (int y = 0; y < 2; y++) begin
-      for (int b = 0; b < 16; b++) begin
-        t.last[y][b] = last_ctx(log2_size, c_idx, y != 0, 4'(b));
-      end
-      for (int b = 0; b < 15; b++) begin
-        t.last_same_next[y][b] = (t.last[y][b] == t.last[y][b+1]);
-      end
-    end
-    for (int i = 0; i < 16; i++) begin
-      t.gt1[i] = gt1_ctx(c_idx, 2'(i / 4), 2'(i % 4));
-    end
-    for (int i = 0; i < 4; i++) begin
-      t.gt2[i] = gt2_ctx(c_idx, 2'(i));
-    end
-    return t;
-  endfunction
-
   function automatic slp_hevc_ctx_t state_contexts(
-      input slp_hevc_seq_t st, input slp_hevc_sb_ctx_t cur, input slp_hevc_sb_ctx_t prev,
-      input slp_hevc_blk_ctx_t blk);
-    slp_hevc_ctx_t c;
+      input slp_hevc_walk_t state, input slp_hevc_sb_ctx_t current_table,
+      input slp_hevc_sb_ctx_t prev_table, input slp_hevc_blk_ctx_t block);
+    slp_hevc_ctx_t contexts;
     logic [1:0] ctx_set;
-    logic [3:0] bin0;
+    logic [3:0] first_bin;
     logic is_y;
-    ctx_set = {(st.sb != '0) && (st.blk.c_idx == 2'd0), st.g1_prev};
-    bin0 = {st.k[2:0], 1'b0};
-    is_y = (st.ph == PhLastY);
-    c = '0;
-    case (st.ph)
+    ctx_set = {(state.sub_block != '0) && (state.blk.c_idx == 2'd0), state.prev_gt1_one};
+    first_bin = {state.issued[2:0], 1'b0};
+    is_y = (state.phase == PhLastY);
+    contexts = '0;
+    case (state.phase)
       PhLastX, PhLastY: begin
-        c.ctx[0] = blk.last[is_y][bin0];
-        c.ctx[1] = blk.last[is_y][bin0+4'd1];
-        c.same01 = blk.last_same_next[is_y][bin0];
+        contexts.ctx[0] = block.last[is_y][first_bin];
+        contexts.ctx[1] = block.last[is_y][first_bin+4'd1];
+        contexts.same01 = block.last_same_next[is_y][first_bin];
       end
       PhCsbf: begin
-        c.ctx[0] = cur.csbf;
+        contexts.ctx[0] = current_table.csbf;
       end
       PhAlt: begin
-        c.ctx[0] = cur.sig[15];
-        c.ctx[1] = cur.sig[14];
-        c.same01 = cur.same_below[15];
-        c.ctx[2] = (st.sb != SbIdxW'(1)) ? prev.csbf : prev.sig[15];
-        c.same02 = (c.ctx[0] == c.ctx[2]);
+        contexts.ctx[0] = current_table.sig[15];
+        contexts.ctx[1] = current_table.sig[14];
+        contexts.same01 = current_table.same_below[15];
+        contexts.ctx[2] = (state.sub_block != SbIdxW'(1)) ? prev_table.csbf : prev_table.sig[15];
+        contexts.same02 = (contexts.ctx[0] == contexts.ctx[2]);
       end
       PhSig: begin
-        c.ctx[0] = cur.sig[st.n];
-        c.ctx[1] = cur.sig[st.n-4'd1];
-        c.same01 = cur.same_below[st.n];
+        contexts.ctx[0] = current_table.sig[state.sig_pos];
+        contexts.ctx[1] = current_table.sig[state.sig_pos-4'd1];
+        contexts.same01 = current_table.same_below[state.sig_pos];
       end
       PhGt1: begin
-        c.ctx[0] = blk.gt1[{ctx_set, (st.k=='0)?2'd1 : 2'd3}];
-        c.ctx[1] = blk.gt1[{ctx_set, 2'd2}];
-        c.ctx[2] = blk.gt1[{ctx_set, 2'd0}];
+        contexts.ctx[0] = block.gt1[{ctx_set, (state.issued=='0)?2'd1 : 2'd3}];
+        contexts.ctx[1] = block.gt1[{ctx_set, 2'd2}];
+        contexts.ctx[2] = block.gt1[{ctx_set, 2'd0}];
       end
       PhGt2: begin
-        c.ctx[0] = blk.gt2[ctx_set];
+        contexts.ctx[0] = block.gt2[ctx_set];
       end
       default: ;
     endcase
-    return c;
+    return contexts;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // length of the last_sig_coeff suffix that follows a prefix
+  function automatic logic [2:0] last_suffix_length(input logic [3:0] prefix);
+    return (prefix > 4'd3) ? 3'(prefix[3:1] - 3'd1) : 3'd0;
+  endfunction
+
+  // leave a finished sub-block for the next one in decoding order
+  function automatic slp_hevc_walk_t next_sub_block(input slp_hevc_walk_t state);
+    slp_hevc_walk_t next;
+    next = state;
+    next.has_last = 1'b0;
+    if (state.sub_block == '0) begin
+      next.phase = PhIdle;
+    end else begin
+      next.sub_block = state.sub_block - 1'b1;
+      if (state.sub_block == SbIdxW'(1)) begin
+        next.phase   = PhSig;
+        next.sig_pos = 4'd15;
+      end else begin
+        next.phase = PhCsbf;
+      end
+    end
+    return next;
+  endfunction
 
 endpackage

@@ -290,10 +290,12 @@ module tb_hevc;
         bin_res <= slp_bin_res_t'($urandom);
       end
       bin_req_ready <= ($urandom_range(99) < req_ready_pct);
-      if (first_cycle >= 0 && !bin_req_valid && !idle) idle_by_phase[u_dec.u_req.seq_q.ph]++;
+      if (first_cycle >= 0 && !bin_req_valid && !idle) begin
+        idle_by_phase[u_dec.u_req.state_q.phase]++;
+      end
       if (!u_dec.u_req.hold_q) begin
-        pick_seen[u_dec.u_req.seq_q.ph][u_dec.u_req.seq_q.ph == slp_hevc_pkg::PhGt1 &&
-                                        u_dec.u_req.seq_q.k != 0][u_dec.u_req.pick]++;
+        pick_seen[u_dec.u_req.state_q.phase][u_dec.u_req.state_q.phase == slp_hevc_pkg::PhGt1 &&
+                                             u_dec.u_req.state_q.issued != 0][u_dec.u_req.pick]++;
       end
     end
   end
@@ -355,9 +357,10 @@ module tb_hevc;
         err_seen.push_back(int'(err.code));
         if (trace) begin
           $display("%0d err %h: blk %0d/%0d/%0d x %0d y %0d sfx %b/%0d", cycle, err.code,
-                   u_dec.u_res.q.blk.log2_size, u_dec.u_res.q.blk.c_idx,
-                   u_dec.u_res.q.blk.scan_idx, u_dec.u_res.q.x_prefix, u_dec.u_res.q.y_prefix,
-                   u_dec.u_res.q.sfx, u_dec.u_res.q.sfx_count);
+                   u_dec.u_res.state_q.blk.log2_size, u_dec.u_res.state_q.blk.c_idx,
+                   u_dec.u_res.state_q.blk.scan_idx, u_dec.u_res.state_q.x_prefix,
+                   u_dec.u_res.state_q.y_prefix, u_dec.u_res.state_q.suffix_bits,
+                   u_dec.u_res.state_q.suffix_count);
         end
       end
       rec_ready <= ($urandom_range(99) < rec_ready_pct);
@@ -691,9 +694,9 @@ module tb_hevc;
     if (exp_done.size() != 0 || exp_beats.size() != 0) begin
       $display(
           "state: ph %0d out %0d hold %0d pend %0d halt %0d rs sb %0d in_sb %0d active %0d used %0d",
-          u_dec.u_req.seq_q.ph, u_dec.u_req.out_q, u_dec.u_req.hold_q, u_dec.u_req.pend_valid_q,
-          u_dec.halt_q, u_dec.u_res.q.sb, u_dec.u_res.q.in_sb, u_dec.u_res.q.active,
-          u_dec.rec_used);
+          u_dec.u_req.state_q.phase, u_dec.u_req.outstanding_q, u_dec.u_req.hold_q,
+          u_dec.u_req.pending_valid_q, u_dec.halt_q, u_dec.u_res.state_q.sub_block,
+          u_dec.u_res.state_q.in_sub_block, u_dec.u_res.state_q.active, u_dec.rec_used);
       fail($sformatf(
            "%s: timeout with %0d blocks and %0d beats left", name, exp_done.size(), exp_beats.size()
            ));

@@ -256,10 +256,13 @@ run also reported 48 bits of ``desc_q``). Those ports are now left unmatched
 too.
 
 M16 stays waived until the reworked proof is recorded as passing. The proof
-was last run on 2026-12-20 on the current RTL, with two jobs. After 18
-minutes it had proved 449 of its 2,519 partitions, among them
-``bin_req_valid_o``, and found none unequal, when the proof tool crashed
-because the disk had filled up. Its work folder takes about 1.7 GB.
+was last run at length on 2026-12-20, with two jobs. After 18 minutes it had
+proved 449 of its 2,519 partitions, among them ``bin_req_valid_o``, and found
+none unequal, when the proof tool crashed because the disk had filled up. Its
+work folder takes about 1.7 GB. That run read the RTL from before the
+candidate states moved into ``slp_hevc_dec_candidate`` and the walk's signals
+were renamed. On the current RTL the proof was only started, to check that it
+reads its sources and reaches its 2,517 partitions, and then stopped.
 
 Removed rows and later draws
 ----------------------------

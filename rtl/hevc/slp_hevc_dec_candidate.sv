@@ -8,7 +8,7 @@ module slp_hevc_dec_candidate
     input logic rst_ni,
     input slp_hevc_walk_t state_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the candidates read the last position and the level plan of the decoded state
+    // the candidates read the prefixes, the last position and the level plan only
     input slp_hevc_decoded_t decoded_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input slp_resid_t pending_i,

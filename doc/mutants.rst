@@ -240,13 +240,14 @@ wait. M05 survived once the H.265 encoder walk stopped emptying its record
 packet after an abort, and is killed again by a check that the walk is never
 idle while a block is under way.
 
-M16 sets ``ky_term_q`` at reset instead of clearing it. The flag is read only
-in the last-position phase, and every block enters that phase through a
-block start that clears it, as does a flush, so no test can see the fault.
+M16 sets ``y_prefix_ended_q`` at reset instead of clearing it. The flag is
+read only in the last-position phase, and every block enters that phase
+through a block start that clears it, as does a flush, so no test can see the
+fault.
 It was proved equivalent with eqy on the earlier request walk, but that
 proof no longer passed once the walk was restructured into registered
 candidate states and a late pick. The loop that carries the argument
-(``seq_q``, the candidates, the pick and the requests formed from them) was
+(``state_q``, the candidates, the pick and the requests formed from them) was
 left unmatched, while the ports of the flattened form and context instances,
 which are other names of the loop's nets, stayed matched. Their ``rst_ni``
 became a free cut point, so the loop started from any state rather than from
@@ -255,10 +256,13 @@ run also reported 48 bits of ``desc_q``). Those ports are now left unmatched
 too.
 
 M16 stays waived until the reworked proof is recorded as passing. The proof
-was last run on 2026-12-20 on the current RTL, with two jobs. After 18
-minutes it had proved 449 of its 2,519 partitions, among them
-``bin_req_valid_o``, and found none unequal, when the proof tool crashed
-because the disk had filled up. Its work folder takes about 1.7 GB.
+was last run at length on 2026-12-20, with two jobs. After 18 minutes it had
+proved 449 of its 2,519 partitions, among them ``bin_req_valid_o``, and found
+none unequal, when the proof tool crashed because the disk had filled up. Its
+work folder takes about 1.7 GB. That run read the RTL from before the
+candidate states moved into ``slp_hevc_dec_candidate`` and the walk's signals
+were renamed. On the current RTL the proof was only started, to check that it
+reads its sources and reaches its 2,517 partitions, and then stopped.
 
 Removed rows and later draws
 ----------------------------

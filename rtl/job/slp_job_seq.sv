@@ -112,6 +112,7 @@ module slp_job_seq
   logic offer_q;
   logic kill_q;
   logic head_ready;
+  logic offer_failed;
   logic kill;
   slp_err_e retire_code;
   slp_err_e start_event;
@@ -230,17 +231,20 @@ module slp_job_seq
   // begin one cycle after it sees head_valid_o. A host abort with no job running withdraws the
   // offer for a cycle and retires the head then, unless the begin that the port had already
   // decided on arrives in that cycle, which starts the job with the abort as its first error.
+  // An error charged to an offered head withdraws the offer at once and retires the head in the
+  // same cycle, again unless the begin decided on a cycle earlier arrives.
   assign head_ready = gate && (fail_code == ErrNone) && bank_ok;
+  assign offer_failed = offer_q && (fail_code != ErrNone);
   assign kill = abort_req_i && !run_valid_q && head_valid_o && !begin_i;
   assign retire = (gate && (fail_code != ErrNone) && !offer_q && !kill_q) ||
-      (kill_q && !begin_i && !drain_i);
+      ((kill_q || offer_failed) && !begin_i && !drain_i);
   assign retire_code = kill_q ? ErrHostAbort : fail_code;
   assign start_event = slot_event(
       nx_slot_i, bus_err_i.valid, bus_err_i.write, bus_err_i.slot, timeout_i, timeout_slot_i
   );
-  assign head_valid_o = (offer_q || head_ready) && !drain_i && !kill_q;
+  assign head_valid_o = (offer_q || head_ready) && !offer_failed && !drain_i && !kill_q;
   assign head_tag_o = nx_cfg_i.tag;
-  assign start = begin_i && (head_valid_o || kill_q);
+  assign start = begin_i && (head_valid_o || kill_q || offer_failed);
   assign nx_take_o = start || retire;
   // A bus time-out of the running job ends it without the engine, whose lost data never
   // arrives; the port's own end, if it ever comes, is then ignored.
@@ -572,7 +576,7 @@ module slp_job_seq
   assign cmpl_err_slot_o = hold_slot_q;
 
   `SLP_COVER(cmpl_ring_full_waiting, ring_full && cls_valid_q)
-  `SLP_ASSERT(begin_on_head, begin_i |-> head_valid_o || kill_q)
+  `SLP_ASSERT(begin_on_head, begin_i |-> head_valid_o || kill_q || offer_failed)
   `SLP_ASSERT(offer_holds_job, offer_q |-> nx_valid_i && !run_valid_q)
   `SLP_ASSERT(end_while_running, job_end_i && !bus_hang_i |-> run_valid_q)
   `SLP_ASSERT(one_entry_source, !(run_end && retire))

@@ -583,12 +583,14 @@ module slp_avc_dec
 
   // records
 
+  // A block's beats are loaded only when its response is sent, so an abort lets them drain
+  // and the job closes once they are written.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_state_q <= OutIdle;
       rec_coef_q  <= '0;
       rec_hdr_q   <= '0;
-    end else if (job_start_i || abort_i || halt_q) begin
+    end else if (job_start_i) begin
       rec_state_q <= OutIdle;
     end else if (done) begin
       rec_state_q <= cbf_q ? OutLow : OutHeader;

@@ -348,7 +348,6 @@ module slp_test_stress;
 
     tb_top.u_env.monitor_on = 0;
     tb_top.u_apb.allow_waits = 1;
-    soft_reset_window = 1;
     tb_top.u_env.set_ctrl(32'(1) << CtrlSoftReset);
     tb_top.u_syn.expect_all_aborted();
     tb_top.u_syn.drop_unsent();
@@ -374,7 +373,6 @@ module slp_test_stress;
     check(value == (32'(1) << IrqSoftResetDone), $sformatf(
           "IRQ_STATUS %h after the soft reset %s, expected SOFT_RESET_DONE alone", value, where));
     tb_top.u_apb.allow_waits = 0;
-    soft_reset_window = 0;
     tb_top.u_env.reg_write(RegIrqStatus, 32'h7F);
 
     unread = check_unread_records();

@@ -299,13 +299,16 @@ module slp_hevc_dec_rec
     end
   end
 
+  // The beats of a block whose header is in the queue were answered RspOk, so an abort keeps
+  // them for the writer. The queue is empty at every job start, because a job starts only on an
+  // idle engine.
   slp_fifo #(
       .Width($bits(slp_rec_beat_t)),
       .Depth(Depth)
   ) u_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (flush_i),
+      .clear_i     (1'b0),
       .push_valid_i(push_valid),
       .push_ready_o(push_ready),
       .push_data_i (push_beat),

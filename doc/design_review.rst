@@ -448,3 +448,29 @@ it.
        trusted, and the README's known issues describe the case.
      - specification rule (``ErrBusTimeout``), ``unit-axi`` (a set whose B
        response never comes)
+   * - ST2
+     - A ``CTRL.ABORT`` that lands just after a residual block was answered
+       ``RspOk`` drops the beats of that block still held by the walk, among
+       them its header, while completion word 3 counts the header slot the
+       record writer reserved. The record stream then has a hole where the
+       block's header belongs.
+     - high
+     - The walks load a block's record beats only once its response is
+       sent, and an abort no longer clears them: the H.264 walk's record
+       output and the H.265 record queue are cleared only by a job start
+       (the engine is idle then) and the engine reset. The job closes after
+       the engine goes idle, so every beat of a block answered ``RspOk`` is
+       written and counted.
+     - ``stress_host_abort`` (decoder)
+   * - RC1
+     - A read error on the first input burst of a job that is prepared and
+       already offered to the syntax port, but not yet begun, left the
+       offer standing. A later begin was answered ``RspOk`` and the job
+       completed ``ErrAxiRead`` without ``NotRun``, and with no begin the
+       job never completed.
+     - high
+     - ``slp_job_seq`` withdraws the offer in the cycle the error shows and
+       retires the job with ``NotRun``. A begin that the port accepted in
+       the cycle before still starts the job, which is aborted at once with
+       the error.
+     - ``err_prefetch_unbegun`` (both variants)

@@ -460,7 +460,7 @@ module slp_arith_dec
     end else if (done && !err_d.valid) begin
       regular_count_q <= regular_count_q + 32'(regular_inc);
       bypass_count_q  <= bypass_count_q + 32'(bypass_inc);
-      term_count_q    <= term_count_q + 16'(term_inc);
+      term_count_q    <= term_count_q + 16'(term_inc && (term_count_q != '1));
     end
   end
 

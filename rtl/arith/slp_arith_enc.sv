@@ -320,7 +320,7 @@ module slp_arith_enc
       case (group_q.kind)
         BinRegular: regular_count_q <= regular_count_q + 32'(group_q.count);
         BinBypass: bypass_count_q <= bypass_count_q + 32'(group_q.count);
-        BinTerminate: term_count_q <= term_count_q + 16'd1;
+        BinTerminate: term_count_q <= term_count_q + 16'(term_count_q != '1);
         default: ;
       endcase
     end

@@ -76,6 +76,7 @@ module slp_avc_dec
   logic prefix_odd_d;
   logic req_held_q;
   logic halt_q;
+  logic fail_q;
 
   // result state
   logic cbf_q;
@@ -213,7 +214,7 @@ module slp_avc_dec
     finish = 1'b0;
     err_now = 1'b0;
     err_code = ErrNone;
-    if (result_take && !bin_res_i.dropped && state_q != WalkFail) begin
+    if (result_take && !bin_res_i.dropped && state_q != WalkFail && !fail_q) begin
       if (desc_head.kind == DescSuffix) begin
         for (int j = 0; j < 4; j++) begin
           if (j < int'(desc_head.width)) begin
@@ -382,8 +383,9 @@ module slp_avc_dec
       default: begin
       end
     endcase
-    // an error stops the walk from the next cycle, which keeps the level check off the request path
-    if (err_q.valid) begin
+    // An error stops the walk from the next cycle, which keeps the level check off the request
+    // path. A request already on offer stays valid until the engine takes it or the abort comes.
+    if ((err_q.valid || fail_q) && !req_held_q) begin
       issue_state = WalkFail;
     end
   end
@@ -474,7 +476,7 @@ module slp_avc_dec
   end
 
   assign done = (state_q == WalkDone) && (desc_count == '0) && (rec_state_q == OutIdle) &&
-      !halt_q && !abort_i && !err_q.valid;
+      !halt_q && !abort_i && !err_q.valid && !fail_q;
   assign take_block = resid_valid_i && resid_ready_o;
   assign resid_ready_o = (state_q == WalkIdle || done) && cbf_ready && !halt_q && !abort_i;
 
@@ -498,14 +500,17 @@ module slp_avc_dec
       prefix_odd_q <= 1'b0;
       req_held_q <= 1'b0;
       halt_q <= 1'b0;
+      fail_q <= 1'b0;
     end else if (job_start_i) begin
       state_q <= WalkIdle;
       req_held_q <= 1'b0;
       halt_q <= 1'b0;
+      fail_q <= 1'b0;
     end else if (abort_i || halt_q) begin
       state_q <= WalkIdle;
       req_held_q <= 1'b0;
       halt_q <= 1'b1;
+      fail_q <= 1'b0;
     end else if (take_block) begin
       state_q <= WalkCbf;
       block_q <= resid_i;
@@ -558,6 +563,7 @@ module slp_avc_dec
       suffix_left_q <= suffix_left_d;
       prefix_odd_q <= prefix_odd_d;
       req_held_q <= bin_req_valid_o && !bin_req_ready_i;
+      fail_q <= fail_q || err_q.valid;
     end
   end
 
@@ -637,11 +643,11 @@ module slp_avc_dec
   // checks
   `SLP_ASSERT(rec_hold, rec_valid_o && !rec_ready_i && !abort_i |=> rec_valid_o || abort_i)
   `SLP_ASSERT(rec_stable, rec_valid_o && !rec_ready_i && !abort_i |=> $stable(rec_o) || abort_i)
-  `SLP_ASSERT(
-      req_hold,
-      bin_req_valid_o && !bin_req_ready_i && !abort_i && !err_now |=> bin_req_valid_o || abort_i || halt_q || err_now || err_q.valid)
-  `SLP_ASSERT(req_stable, bin_req_valid_o && !bin_req_ready_i && !abort_i && !err_now |=> $stable
-                          (bin_req_o) || abort_i || halt_q || err_now || err_q.valid)
+  `SLP_ASSERT(req_hold,
+              bin_req_valid_o && !bin_req_ready_i && !abort_i |=> bin_req_valid_o || abort_i)
+  `SLP_ASSERT(req_stable, bin_req_valid_o && !bin_req_ready_i && !abort_i |=> $stable(bin_req_o)
+                          || abort_i)
+  `SLP_ASSERT(quiet_after_error, fail_q |-> !bin_req_valid_o || req_held_q)
   `SLP_ASSERT(
       unary_after_full_prefix,
       result_take && desc_head.kind == DescUnary && !bin_res_i.dropped |-> prefix_q == 4'(AvcPrefixMax))

@@ -124,6 +124,9 @@ module avc_dec_env (
   int bins_served;
   longint busy_cycles;
   bit in_job;
+  bit hold_at_error;
+  bit offer_waiting;
+  int held_at_error;
 
   slp_gen gen;
   slp_avc_walk mwalk;
@@ -346,6 +349,10 @@ module avc_dec_env (
     end else begin
       pending_t item;
       bin_req_ready <= ($urandom_range(0, 4) != 0);
+      // once the failing bins are served, the engine takes nothing more until the abort
+      if (hold_at_error && exp_err != ErrNone && bin_ptr >= exp_bins.size()) begin
+        bin_req_ready <= 1'b0;
+      end
       bin_res_valid <= 1'b0;
       if (pend_q.size() != 0 && pend_q[0].due <= cycle) begin
         item = pend_q.pop_front();
@@ -361,6 +368,17 @@ module avc_dec_env (
         pend_q.push_back(item);
       end
       if (abort) pend_q.delete();
+    end
+  end
+
+  // a request on offer stays until the engine takes it or the abort comes, also after an error
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_waiting <= 1'b0;
+    end else begin
+      if (offer_waiting && !bin_req_valid && !abort) fail("bin request withdrawn before the abort");
+      if (err.valid && bin_req_valid && !bin_req_ready) held_at_error++;
+      offer_waiting <= bin_req_valid && !bin_req_ready && !abort;
     end
   end
 
@@ -683,6 +701,8 @@ module avc_dec_env (
     cycle = 0;
     busy_cycles = 0;
     in_job = 1'b0;
+    hold_at_error = 1'b0;
+    held_at_error = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     finished_o = 1'b0;
@@ -726,6 +746,13 @@ module avc_dec_env (
         rst_n <= 1'b1;
       end
     end
+
+    // level errors while the engine takes no request: the walk must hold its request
+    hold_at_error = 1'b1;
+    for (int j = 0; j < 60; j++) random_job(RandomJobs + j, 1'b1);
+    hold_at_error = 1'b0;
+    $display("decoder: %0d errors raised with a request on offer", held_at_error);
+    if (held_at_error < 5) fail("too few errors raised with a request on offer");
 
     $display("decoder: blocks %0d, bins %0d, %0d busy cycles (%0.2f bins per cycle)", blocks_done,
              bins_served, busy_cycles, real'(bins_served) / real'(busy_cycles));

@@ -260,12 +260,15 @@ the number of bits consumed since the start of the slice data, modulo 8. The
 window refills by at least 14 bits per cycle whenever the packet has data.
 
 ``trail_check_i`` is pulsed by the port after an end-of-slice terminate bin
-of 1. The window then checks that the bits up to the next byte boundary are
-0 and that every remaining byte of the packet is 0x00 (cabac_zero_words
-after emulation-prevention removal), pulses ``trail_done_o``, and reports
-``ErrTrailing`` before ``trail_done_o`` if the check fails. The last bit that
-the engine read into its offset register is the rbsp_stop_one_bit, so the
-window position after that terminate bin is the first alignment bit.
+of 1. No bit is read after that bin, so the last bit that the engine took
+from the window is the rbsp_stop_one_bit and the window position is the
+first alignment bit. The window then checks that the stop bit is 1, that the
+bits up to the next byte boundary are 0 and that every remaining byte of the
+packet is 0x00 (cabac_zero_words after emulation-prevention removal), pulses
+``trail_done_o``, and reports ``ErrTrailing`` before ``trail_done_o`` if the
+check fails. The stop bit is kept as it leaves the window. Bit 0 of the
+offset register is not the stop bit in general, because a bypass bin of 1 on
+an odd range changes that bit after the stream bit has entered.
 
 ``byte_pos_o`` is the number of slice bytes (before removal, counting the
 emulation-prevention bytes) that contain consumed bits. ``stream_bytes_o`` is

@@ -106,8 +106,9 @@ the error.
 Trailing check
 ~~~~~~~~~~~~~~
 
-``trail_check_i`` starts the check in the next cycle. The check then
-alternates two cycles. The first finds the bits to take, which are the bits
+``trail_check_i`` starts the check in the next cycle. The window keeps the
+last bit taken in a register beside the store, and at the first evaluation
+that bit is the rbsp_stop_one_bit. The check then alternates two cycles. The first finds the bits to take, which are the bits
 up to the byte boundary and at most two whole bytes, ending at the first byte
 that holds a one. The second takes them. While the packet is incomplete the
 check waits for data. A take on ``win_take_i`` is still allowed in the first
@@ -126,6 +127,8 @@ cycle of the check, which then starts a cycle later, but not afterwards.
      - the byte with the first one is taken, ``err_o`` carries
        ``ErrTrailing`` in the next cycle with ``byte_pos_o`` counting up to
        and including that byte, and ``trail_done_o`` pulses one cycle later
+   * - stop bit 0
+     - as a fail, at the byte that holds the stop bit, whatever follows it
    * - abort
      - the check stops and neither output pulses
 
@@ -246,7 +249,8 @@ beats at random lane offsets and sizes with random gaps, takes random bit
 counts up to the window, and compares every window bit, ``win_count_o``,
 ``win_final_o``, ``win_bitpos_o`` and ``byte_pos_o`` with the model in every
 cycle. Jobs end in a trailing check (clean, with a nonzero byte in the zero
-tail, or started before the stop bit, with the error position checked) or in
+tail, or started before the stop bit, where a last bit of 0 is a stop-bit
+error, with the error position checked) or in
 an abort at a random point, after which the stream, like the gate, drops the
 rest of the packet and the unit must be idle within two cycles. Some jobs take 24 bits in every cycle to check the
 refill rate and the prefill latency, and the unit is reset in mid-job with a

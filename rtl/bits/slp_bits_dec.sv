@@ -56,6 +56,7 @@ module slp_bits_dec
 
   // window
   logic [StoreW-1:0] store_q;
+  logic last_bit_q;
   logic [WindowCountW-1:0] count_q;
   logic [2:0] bitpos_q;
   logic [TagN-1:0] tag_q;
@@ -64,6 +65,7 @@ module slp_bits_dec
 
   // trailing check
   logic trail_q;
+  logic trail_first_q;
   logic trail_apply_q;
   logic trail_bad_q;
   logic [TakeW-1:0] trail_take_q;
@@ -96,6 +98,7 @@ module slp_bits_dec
   logic [FeedBytes-1:0] ins_tag;
   logic [StoreW-1:0] placed;
   logic [StoreW-1:0] stretched;
+  logic [StoreW:0] shifted;
   logic [3:0] tag_base;
   logic [TagN-1:0] tag_new;
   logic [TakeW-1:0] take;
@@ -113,6 +116,7 @@ module slp_bits_dec
   logic nz_align;
   logic nz_first;
   logic nz_second;
+  logic stop_zero;
   logic trail_eval;
   logic trail_pass;
   logic [TakeW-1:0] trail_take;
@@ -264,8 +268,13 @@ module slp_bits_dec
   assign nz_first = |trail_lead[15:8];
   assign nz_second = |trail_lead[7:0];
 
+  // At the first evaluation the last bit taken is the engine's last, the rbsp_stop_one_bit. A
+  // zero fails the check at the stop bit's own byte, taking the alignment bits as a bad
+  // alignment bit does.
+  assign stop_zero = trail_first_q && !last_bit_q;
+
   always_comb begin
-    if (nz_align) begin
+    if (stop_zero || nz_align) begin
       trail_take = TakeW'(align);
     end else if (nz_first) begin
       trail_take = TakeW'(align) + TakeW'(8);
@@ -278,8 +287,8 @@ module slp_bits_dec
 
   // a take still landing from the terminate bin postpones the evaluation a cycle
   assign trail_eval = trail_q && !trail_apply_q && !abort_i && (win_take_i == '0);
-  assign trail_pass = trail_eval && (count_q == '0) && own_done_q && (hold_count_q == '0) &&
-      (stage_count_q == '0);
+  assign trail_pass = trail_eval && !stop_zero && (count_q == '0) && own_done_q &&
+      (hold_count_q == '0) && (stage_count_q == '0);
 
   // take, the late input
   // win_take_i reaches only the final shift and a few small counters; the refill above is
@@ -287,6 +296,9 @@ module slp_bits_dec
   assign take = trail_apply_q ? trail_take_q : win_take_i;
   assign take_end = (TakeW + 1)'(bitpos_q) + (TakeW + 1)'(take);
   assign tag_step = take_end[4:3];
+
+  // one bit above the store keeps the last bit taken
+  assign shifted = {last_bit_q, stretched} << take;
 
   // stored bytes reached by the take, each with its removed 0x03 in front
   assign first_touched = (bitpos_q != 3'd0);
@@ -304,6 +316,7 @@ module slp_bits_dec
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       store_q <= '0;
+      last_bit_q <= 1'b0;
       count_q <= '0;
       tag_q <= '0;
       bitpos_q <= '0;
@@ -311,15 +324,17 @@ module slp_bits_dec
       pos_high_inc_q <= 1;
     end else if (clear) begin
       store_q <= '0;
+      last_bit_q <= 1'b0;
       count_q <= '0;
-      tag_q   <= '0;
+      tag_q <= '0;
       if (job_start_i) begin
         bitpos_q <= '0;
         byte_pos_q <= '0;
         pos_high_inc_q <= 1;
       end
     end else begin
-      store_q <= stretched << take;
+      store_q <= shifted[StoreW-1:0];
+      last_bit_q <= shifted[StoreW];
       count_q <= count_q + WindowCountW'({insert, 3'b000}) - WindowCountW'(take);
       tag_q <= tag_new >> tag_step;
       bitpos_q <= bitpos_q + take[2:0];
@@ -358,6 +373,7 @@ module slp_bits_dec
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trail_q <= 1'b0;
+      trail_first_q <= 1'b0;
       trail_apply_q <= 1'b0;
       trail_bad_q <= 1'b0;
       trail_take_q <= '0;
@@ -367,6 +383,7 @@ module slp_bits_dec
       err_q <= 1'b0;
     end else if (clear) begin
       trail_q <= 1'b0;
+      trail_first_q <= 1'b0;
       trail_apply_q <= 1'b0;
       trail_fail_q <= 1'b0;
       trail_pass_q <= trail_pass_q && !job_start_i;
@@ -378,10 +395,15 @@ module slp_bits_dec
       end else if (trail_pass || (trail_apply_q && trail_bad_q)) begin
         trail_q <= 1'b0;
       end
+      if (trail_check_i && !trail_q) begin
+        trail_first_q <= 1'b1;
+      end else if (trail_eval) begin
+        trail_first_q <= 1'b0;
+      end
       trail_apply_q <= trail_eval && !trail_pass;
       if (trail_eval) begin
         trail_take_q <= trail_take;
-        trail_bad_q  <= nz_align || nz_first || nz_second;
+        trail_bad_q  <= stop_zero || nz_align || nz_first || nz_second;
       end
       trail_fail_q <= trail_apply_q && trail_bad_q;
       trail_pass_q <= trail_pass_q || trail_pass;

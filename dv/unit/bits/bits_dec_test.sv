@@ -102,6 +102,7 @@ module bits_dec_test #(
   int n_jobs;
   int n_pass;
   int n_fail;
+  int n_stop;
   int n_abort;
   int n_rate;
   int n_resets;
@@ -231,7 +232,7 @@ module bits_dec_test #(
     stop_index = p.pay.size() - tail.size();
     p.plan_end = 8 * stop_index + 8 - stop_bit;
     if (plan == PlanTrail && $urandom_range(9) == 0) begin
-      p.plan_end = $urandom_range(p.plan_end - 1);
+      p.plan_end = $urandom_range(p.plan_end - 1, 1);
     end
     p.abort_at = $urandom_range(8 * p.pay.size());
     foreach (p.stored[i]) begin
@@ -553,7 +554,13 @@ module bits_dec_test #(
         late_take = 0;
         if (trail_done) begin
           int one;
-          one = first_one(cur, pos);
+          // a zero as the last bit taken fails at its own byte, ahead of any later 1
+          if (!pay_bit(cur, pos - 1)) begin
+            one = int'(pos) - 1;
+            n_stop++;
+          end else begin
+            one = first_one(cur, pos);
+          end
           if (one < 0) begin
             n_pass++;
             if (err_seen) begin
@@ -572,7 +579,7 @@ module bits_dec_test #(
           end else begin
             n_fail++;
             if (!err_seen) begin
-              fail($sformatf("trailing check passed, nonzero bit %0d after %0d", one, pos));
+              fail($sformatf("trailing check passed, bad bit %0d at the check from %0d", one, pos));
             end else if (err_pos_seen != cur.index[one/8] + 1) begin
               fail($sformatf(
                    "trailing error at byte %0d, expected %0d", err_pos_seen, cur.index[one/8] + 1));
@@ -667,8 +674,8 @@ module bits_dec_test #(
     win_take = '0;
     trail_check = 1'b0;
 
-    $display("dec: %0d jobs: %0d trailing passes, %0d trailing failures, %0d aborts", n_jobs,
-             n_pass, n_fail, n_abort);
+    $display("dec: %0d jobs: %0d trailing passes, %0d trailing failures (%0d at a zero stop bit), %0d aborts",
+             n_jobs, n_pass, n_fail, n_stop, n_abort);
     $display("dec: %0d rate jobs (%0d of %0d cycles short), %0d resets", n_rate, rate_low,
              rate_cycles, n_resets);
     $display("dec: %0d beats, %0d 0x000003 patterns, %0d takes after the check started", n_beats,
@@ -676,7 +683,8 @@ module bits_dec_test #(
     if (rate_low != 0) begin
       fail("window fell below the largest take with data waiting");
     end
-    if (n_pass < Jobs / 3 || n_fail < 10 || n_abort < 20 || n_resets < 1 || n_late < 10) begin
+    if (n_pass < Jobs / 3 || n_fail < 10 || n_stop < 5 || n_abort < 20 || n_resets < 1 ||
+        n_late < 10) begin
       fail("stimulus missed a case");
     end
     done = 1'b1;

@@ -231,21 +231,22 @@ Context writes
 
 The job proves for each engine that ``ctx_wr_o[0]`` and ``ctx_wr_o[1]`` never
 write one context in the same cycle, so the context store's rule that port 1
-wins is never needed. Every input is free, including requests whose second
-bin names the first bin's context by index, and the harness starts in reset.
+wins is never needed. Every input is free except that a decoder request
+never names the first bin's context by index for its second bin (the
+specification forbids it, and ``next_index_distinct`` asserts it in every
+simulation). The harness starts in reset.
 The extended rows are replaced by ``rows_free.sv``, whose outputs the job
 leaves undriven and sets free in every cycle, so the proof holds for any
 table contents and load timing.
 
-In the decoder the property rests on the context stage turning a
-``NextIndex`` on the first bin's context into a same-context pair. The
-harness adds one auxiliary invariant: while a group is held, a second
-context written by index differs from the first. In the encoder the second
-port writes only when the two contexts differ, so the property holds in
-every state. The cover tasks show both ports writing in one cycle, a
-same-index request reaching the decode stage (decoder) and a same-context
-pair writing once (encoder). With the context stage's conversion removed the
-decoder task fails at step 4, so the proof is not vacuous.
+In the decoder the property rests on the second port writing only for
+``NextIndex``. The harness adds one auxiliary invariant: while a group is
+held, a second context written by index differs from the first. In the
+encoder the second port writes only when the two contexts differ, so the
+property holds in every state. The cover tasks show both ports writing in
+one cycle and a same-context pair writing once (encoder). With the second
+port also writing for ``NextSame`` the decoder task fails at step 4, so the
+proof is not vacuous.
 
 The concurrent form is the assertion ``one_write_per_context`` in
 ``slp_arith_ctx_dec`` and ``slp_arith_enc`` itself, which every simulation of

@@ -69,9 +69,9 @@ empty or its group completes in that cycle.
 The first bin's context is chosen at the end of the context stage by the
 summary of the group that completes in that cycle, or of the last executed
 group. Bin B is evaluated for both outcomes of bin A and selected. For a
-second bin on bin A's own context (``NextSame``, or ``NextIndex`` naming the
-same context) the LPS ranges come from ``lps_mps`` or ``lps_lps`` of bin A's
-row, and one merged state is written on ``ctx_wr_o[0]``. A second bin on
+second bin on bin A's own context (``NextSame``) the LPS ranges come from
+``lps_mps`` or ``lps_lps`` of bin A's row, and one merged state is written on
+``ctx_wr_o[0]``. A second bin on
 another context is written on ``ctx_wr_o[1]``. Writes are presented in the
 decode cycle and take effect at its clock edge.
 
@@ -328,8 +328,10 @@ The decoder bench codes random request streams with a behavioral encoder over
 a behavioral context store and bit window. The streams use every request
 field, ``CondOnes`` drops, commit tables whose count depends only on the bins
 up to the commit point, terminate bins, and raw bits with alignment and
-re-initialization. A behavioral decoder derives the expected results from the
-stream. Every result, the whole context store after every result, the final
+re-initialization. A second bin on the first bin's own context is always
+named ``NextSame``, because ``next_index_distinct`` asserts that a
+``NextIndex`` never names it. A behavioral decoder derives the expected
+results from the stream. Every result, the whole context store after every result, the final
 window position and the counters are compared. Runs with a full window and
 no gaps require one acceptance per cycle on same-context pairs and on hot
 pools of two and three contexts. Cut streams, initial and re-initialized

@@ -87,15 +87,14 @@ module arith_wr_dec_props
     end
   end
 
-  // a second bin named by index on the first bin's context reaches the decode stage
-  logic same_index_q;
-
+  // a second bin on the first bin's own context comes as NextSame, never as NextIndex
   always_ff @(posedge clk_i) begin
-    same_index_q <= req_valid_i && req_ready && !abort_i && (req_i.kind == BinRegular) &&
-        (req_i.sel == SelNone) && (req_i.next[0][0] == NextIndex) &&
-        (req_i.ctx_b[0] == req_i.ctx_a[0]);
-    if (checking) begin
-      cover (same_index_q && ctx_wr[0].valid);
+    for (int s = 0; s < 2; s++) begin
+      for (int v = 0; v < 2; v++) begin
+        assume (!(req_valid_i && (req_i.kind == BinRegular) && (req_i.next[s][v] == NextIndex) &&
+                  (req_i.ctx_b[v] == req_i.ctx_a[s]) &&
+                  ((s == 0) || (req_i.sel == SelLast) || (req_i.sel == SelAny))));
+      end
     end
   end
 

@@ -161,9 +161,12 @@ module slp_arith_ctx_dec
     endcase
   end
 
-  // a second bin named by index on bin A's own context is a same-context pair
+  // a NextIndex on bin A's own context is not allowed but still decodes as a same-context pair
   for (genvar v = 0; v < 2; v++) begin : g_pick
     assign b_same_ctx[v] = ctx_b_i[v] == ctx_a_i[summary];
+
+    `SLP_ASSERT(next_index_distinct,
+                load_i && regular_i && (next_i[summary][v] == NextIndex) |-> !b_same_ctx[v])
   end
 
   always_ff @(posedge clk_i) begin

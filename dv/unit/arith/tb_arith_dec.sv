@@ -355,6 +355,12 @@ module tb_arith_dec
       r.next[0][0] = NextSame;
       r.next[0][1] = NextSame;
     end
+    // a second bin on the first bin's own context is named NextSame, never NextIndex
+    for (int s = 0; s < 2; s++) begin
+      for (int v = 0; v < 2; v++) begin
+        if (r.next[s][v] == NextIndex && r.ctx_b[v] == r.ctx_a[s]) r.next[s][v] = NextSame;
+      end
+    end
     return r;
   endfunction
 

@@ -370,3 +370,51 @@ contexts of a set, when ``snap_pending`` rises and that a copy keeps the
 engine busy, host aborts against a job waiting for its saved-set read,
 descriptor checks of saved-set jobs, overlapping addresses and the job that
 a late timeout is charged to.
+
+Release review
+--------------
+
+The RTL was reviewed against the interface and microarchitecture
+specifications before the release. The findings keep the review's numbers,
+and a finding that was fixed in parts has one row per part. The severities
+are the review's own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RR2
+     - The terminate-bin count of completion word 6 wraps past 65,535
+       instead of saturating.
+     - spec deviation
+     - Both engines hold the count at 65,535.
+     - ``count_terminates``
+   * - RR3
+     - A slice whose rbsp_stop_one_bit is 0 ends ``RspEnded`` with no error.
+     - spec deviation
+     - The bit window keeps the last bit that the engine took, and the
+       trailing check fails with ``ErrTrailing`` at the stop bit's byte when
+       that bit is 0. Bit 0 of the engine's offset, which the review
+       proposed, is not the stop bit after a bypass bin of 1 on an odd range.
+     - ``err_stop_bit``, ``err_trailing``, ``corrupt``, ``unit-bits``
+   * - RR4
+     - The H.264 decoder walk withdraws a request that the engine has not
+       taken in the cycle after its own error, before the abort.
+     - spec deviation
+     - A failed walk keeps its request on offer until the engine takes it or
+       the abort comes, and issues nothing new. Its hold checks no longer
+       exempt errors.
+     - ``unit-avc`` (engine ready held low from the failing bins to the
+       abort)
+   * - RR7
+     - A ``NextIndex`` that names the first bin's context is decoded as
+       ``NextSame`` with no assertion.
+     - robustness
+     - ``next_index_distinct`` asserts the rule for each outcome of bin A.
+       The conversion stays as a guard.
+     - every simulation (no test fires it), ``arith_wr`` proof

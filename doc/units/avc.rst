@@ -157,6 +157,11 @@ while the previous record is still being written.
    * - ``ErrLastPos``
      - never, since the significance map cannot pass the end of the list
 
+The decoder walk raises its error in the cycle after the failing result and
+then issues no new request. A request already on offer stays valid and
+unchanged until the engine takes it or ``abort_i`` rises, as the bin request
+handshake requires.
+
 Encoder
 -------
 
@@ -218,7 +223,10 @@ blocks. The encoder's requests are compared bin by bin, and its input
 carries header, empty, stray and truncated records. Directed jobs cover the
 thesis's worked 4x4 example (section B.4.2, its bins and the context table
 B.11), every category and list position in frame and field, levels of
--32768, 32768 and longer, and a reset in mid-job. A further directed job puts
+-32768, 32768 and longer, and a reset in mid-job. Sixty further jobs end in
+a level error while the engine refuses every request from the failing bins
+to the abort, and the bench fails if a request is withdrawn before the abort
+or if fewer than five errors come with a request on offer. A further directed job puts
 the last coefficient at every list position of every category with levels of
 1 to 3, 14 to 18, 29 to 31 and -32768, alone and with an escape at index 0,
 so that a map ended by each request position is followed by every prefix

@@ -108,9 +108,9 @@ Trailing check
 
 ``trail_check_i`` starts the check in the next cycle. The window keeps the
 last bit taken in a register beside the store, and at the first evaluation
-that bit is the rbsp_stop_one_bit. The check then alternates two cycles. The first finds the bits to take, which are the bits
-up to the byte boundary and at most two whole bytes, ending at the first byte
-that holds a one. The second takes them. While the packet is incomplete the
+that bit is the rbsp_stop_one_bit. The check then alternates two cycles. The
+first finds the bits to take, which are the bits up to the byte boundary and
+at most two whole bytes, ending at the first byte that holds a one. The second takes them. While the packet is incomplete the
 check waits for data. A take on ``win_take_i`` is still allowed in the first
 cycle of the check, which then starts a cycle later, but not afterwards.
 

@@ -32,6 +32,7 @@ rtl/arith/slp_arith_pair_dec.sv
 rtl/arith/slp_arith_bypass_dec.sv
 rtl/arith/slp_arith_dec.sv
 rtl/arith/slp_port_rob.sv
+rtl/arith/slp_port_check.sv
 rtl/arith/slp_port_snap.sv
 rtl/arith/slp_port_front.sv
 rtl/arith/slp_port_dec.sv

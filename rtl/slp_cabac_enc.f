@@ -31,6 +31,7 @@ rtl/arith/slp_arith_code_enc.sv
 rtl/arith/slp_arith_out_enc.sv
 rtl/arith/slp_arith_enc.sv
 rtl/arith/slp_port_rob.sv
+rtl/arith/slp_port_check.sv
 rtl/arith/slp_port_snap.sv
 rtl/arith/slp_port_front.sv
 rtl/arith/slp_port_enc.sv

@@ -21,6 +21,7 @@ module slp_port_dec
     output logic job_end_o,
     output slp_err_ev_t err_o,
     output logic [15:0] blocks_o,
+    output logic block_o,
     output logic wait_o,
     output slp_unit_t unit_o,
     output logic unit_valid_o,
@@ -54,6 +55,7 @@ module slp_port_dec
     input logic hevc_bin_req_valid_i,
     output logic hevc_bin_req_ready_o,
     input logic eng_idle_i,
+    input logic walk_idle_i,
     input logic mem_wait_i,
     input logic eng_window_i,
     input logic eng_init_i,
@@ -147,6 +149,7 @@ module slp_port_dec
       .job_end_o           (job_end_o),
       .err_o               (err_o),
       .blocks_o            (blocks_o),
+      .block_o             (block_o),
       .wait_o              (wait_o),
       .unit_o              (unit_o),
       .unit_valid_o        (unit_valid_o),
@@ -176,6 +179,7 @@ module slp_port_dec
       .hevc_bin_req_valid_i(hevc_bin_req_valid_i),
       .hevc_bin_req_ready_o(hevc_bin_req_ready_o),
       .eng_idle_i          (eng_idle_i),
+      .walk_idle_i         (walk_idle_i),
       .mem_wait_i          (mem_wait_i),
       .eng_window_i        (eng_window_i),
       .eng_init_i          (eng_init_i),
@@ -381,6 +385,25 @@ module slp_port_dec
                         in_req.snap, in_req.save_end};
 
   // checks
+  slp_bin_req_t bin_req_used;
+
+  // a later bypass group carries the context, terminate and raw fields of the next request,
+  // which the engine ignores, so they are left out of the payload check
+  always_comb begin
+    bin_req_used = bin_req_o;
+    if (bin_req_o.kind == BinBypass) begin
+      bin_req_used.ctx_a = '0;
+      bin_req_used.next = {4{NextNone}};
+      bin_req_used.ctx_b = '0;
+      bin_req_used.term = slp_term_e'(0);
+      bin_req_used.raw_count = '0;
+      bin_req_used.raw_align = 1'b0;
+      bin_req_used.raw_reinit = 1'b0;
+    end
+  end
+
+  `SLP_ASSERT(bin_req_stable, bin_req_valid_o && !bin_req_ready_i && running |=> $stable
+                              (bin_req_used) || !bin_req_valid_o)
   `SLP_ASSERT(
       own_result_has_entry,
       bin_res_valid_i && !owner_walk_q && outstanding_q != '0 && running && !drain_i |-> result_idx_valid)

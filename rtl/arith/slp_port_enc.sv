@@ -21,6 +21,7 @@ module slp_port_enc
     output logic job_end_o,
     output slp_err_ev_t err_o,
     output logic [15:0] blocks_o,
+    output logic block_o,
     output logic wait_o,
     output slp_unit_t unit_o,
     output logic unit_valid_o,
@@ -51,6 +52,7 @@ module slp_port_enc
     output logic hevc_bin_req_ready_o,
     input logic bits_done_i,
     input logic eng_idle_i,
+    input logic walk_idle_i,
     input logic arith_idle_i,
     input logic mem_wait_i,
     input logic eng_window_i,
@@ -113,6 +115,7 @@ module slp_port_enc
       .job_end_o           (job_end_o),
       .err_o               (err_o),
       .blocks_o            (blocks_o),
+      .block_o             (block_o),
       .wait_o              (wait_o),
       .unit_o              (unit_o),
       .unit_valid_o        (unit_valid_o),
@@ -142,6 +145,7 @@ module slp_port_enc
       .hevc_bin_req_valid_i(hevc_bin_req_valid_i),
       .hevc_bin_req_ready_o(hevc_bin_req_ready_o),
       .eng_idle_i          (eng_idle_i),
+      .walk_idle_i         (walk_idle_i),
       .mem_wait_i          (mem_wait_i),
       .eng_window_i        (eng_window_i),
       .eng_init_i          (1'b0),
@@ -243,5 +247,23 @@ module slp_port_enc
   assign unused_req = ^{in_req.tag, in_req.unit, in_req.resid, in_req.abort_code, in_req.snap,
                         unused_running, unused_kill, unused_walk_accept, unused_update_op,
                         unused_save_done};
+
+  // checks
+  slp_enc_bin_t bin_req_used;
+
+  // a later bypass group carries the context, terminate and raw fields of the next request,
+  // which the engine ignores, so they are left out of the payload check
+  always_comb begin
+    bin_req_used = bin_req_o;
+    if (bin_req_o.kind == BinBypass) begin
+      bin_req_used.ctx = '0;
+      bin_req_used.term = slp_term_e'(0);
+      bin_req_used.raw_align = 1'b0;
+      bin_req_used.raw_reinit = 1'b0;
+    end
+  end
+
+  `SLP_ASSERT(bin_req_stable, bin_req_valid_o && !bin_req_ready_i |=> $stable(bin_req_used)
+                              || !bin_req_valid_o)
 
 endmodule

@@ -25,6 +25,7 @@ module slp_port_front
     output logic job_end_o,
     output slp_err_ev_t err_o,
     output logic [15:0] blocks_o,
+    output logic block_o,
     output logic wait_o,
     output slp_unit_t unit_o,
     output logic unit_valid_o,
@@ -54,6 +55,7 @@ module slp_port_front
     input logic hevc_bin_req_valid_i,
     output logic hevc_bin_req_ready_o,
     input logic eng_idle_i,
+    input logic walk_idle_i,
     input logic mem_wait_i,
     input logic eng_window_i,
     input logic eng_init_i,
@@ -165,6 +167,9 @@ module slp_port_front
   slp_err_ev_t err_d;
   logic [RobW-1:0] end_idx_q;
   logic [15:0] blocks_q;
+  logic block_q;
+  logic block_count;
+  logic parser_abort;
 
   // snapshot copy
   logic snap_idle;
@@ -220,43 +225,28 @@ module slp_port_front
   assign is_hevc = (job_cfg_i.standard == StdHevc);
   assign running = (state_q == JobRunning);
 
-  // abort, own error or drain ends every owed response of the job
+  // abort, own error or drain ends every owed response of the job; a SynAbort is taken only
+  // once nothing is owed, and its own response must stay RspOk
   assign kill = drain_i ||
       (abort_i && (state_q == JobRunning || state_q == JobEnding ||
                    (state_q == JobFailed && !abort_seen_q))) ||
-      (err_d.valid && state_q == JobRunning);
+      (err_d.valid && !parser_abort && state_q == JobRunning);
 
   // request checks
-  always_comb begin
-    req_bad = 1'b0;
-    if (in_req.op > SynAbort) begin
-      req_bad = 1'b1;
-    end else if (in_req.op == SynResidual) begin
-      if (is_hevc) begin
-        req_bad = (in_req.resid.log2_size < 3'd2) || (in_req.resid.log2_size > 3'd5) ||
-            (in_req.resid.c_idx == 2'd3) || (in_req.resid.scan_idx == 2'd3);
-      end else begin
-        req_bad = (in_req.resid.cat > 3'd4) || !unit_seen_q;
-        if (in_req.resid.cat >= 3'd3) begin
-          req_bad = req_bad || (in_req.resid.c_idx == 2'd0) || (in_req.resid.c_idx == 2'd3);
-        end
-        if (in_req.resid.cat == 3'd4) begin
-          req_bad = req_bad || (in_req.resid.blk_idx > 4'd3);
-        end
-      end
-    end else if (in_req.op == SynBypass) begin
-      req_bad = (in_req.count == 5'd0) || (in_req.count > 5'd16);
-    end else if (in_req.op == SynRaw) begin
-      req_bad = (in_req.count > 5'd16);
-    end else if (in_req.op == SynTerminate) begin
-      req_bad = !(in_req.term inside {TermEndOfSlice, TermPcm, TermMustEnd});
-    end
-  end
+  slp_port_check u_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (in_valid),
+      .req_i      (in_req),
+      .hevc_i     (is_hevc),
+      .unit_seen_i(unit_seen_q),
+      .bad_o      (req_bad),
+      .bin_o      (bin_op),
+      .bin_total_o(bin_total)
+  );
 
-  assign bin_op = in_req.op inside {SynRegular, SynBypass, SynTerminate, SynRaw};
-  assign bin_total = (in_req.op == SynBypass) ? in_req.count : 5'd1;
   assign group_count = more_groups_q ? bins_left_q : bin_total;
-  assign group_take = (group_count > 5'd4) ? 5'd4 : group_count;
+  assign group_take  = (group_count > 5'd4) ? 5'd4 : group_count;
 
   // issue stage
   always_comb begin
@@ -267,6 +257,7 @@ module slp_port_front
     snap_start_first = 1'b0;
     snap_start_kind = in_req.snap;
     err_d = '0;
+    parser_abort = 1'b0;
     in_pop = 1'b0;
     rob_push = 1'b0;
     rob_push_entry = '0;
@@ -330,9 +321,13 @@ module slp_port_front
             // a begin inside a running job fails that job, then starts as usual
             err_d = '{valid: 1'b1, code: ErrRequest};
           end else if (in_req.op == SynAbort) begin
-            if (rob_free) begin
+            // every earlier request is answered and its records have left the walk first,
+            // because the abort flushes the walk's record queue
+            if (rob_empty && walk_idle_i) begin
               in_pop = 1'b1;
               rob_push = 1'b1;
+              rob_push_entry.status = RspOk;
+              parser_abort = 1'b1;
               err_d = '{valid: 1'b1, code: ErrParserAbort};
             end
           end else if (req_bad) begin
@@ -516,8 +511,12 @@ module slp_port_front
     end
   end
 
-  assign avc_bin_req_ready_o  = walk_grant && !is_hevc && bin_req_ready_i;
+  assign avc_bin_req_ready_o = walk_grant && !is_hevc && bin_req_ready_i;
   assign hevc_bin_req_ready_o = walk_grant && is_hevc && bin_req_ready_i;
+
+  // a residual request that fails its checks counts as a block
+  assign block_count = resid_pop ||
+      (err_d.valid && err_d.code == ErrRequest && in_req.op == SynResidual);
 
   // state registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -530,6 +529,7 @@ module slp_port_front
       err_q <= '0;
       end_idx_q <= '0;
       blocks_q <= '0;
+      block_q <= 1'b0;
       more_groups_q <= 1'b0;
       bins_left_q <= '0;
       resid_open_q <= '0;
@@ -557,6 +557,7 @@ module slp_port_front
         abort_seen_q <= 1'b0;
       end
 
+      block_q <= block_count && !job_start_i;
       if (job_start_i) begin
         resid_open_q <= '0;
         blocks_q <= '0;
@@ -568,7 +569,7 @@ module slp_port_front
           resid_open_q <= resid_open_q + (ResidDepth + 1)'(resid_push) -
               (ResidDepth + 1)'(walk_done && resid_open_q != '0 && running);
         end
-        if (resid_pop || (err_d.valid && err_d.code == ErrRequest && in_req.op == SynResidual)) begin
+        if (block_count && (blocks_q != '1)) begin
           blocks_q <= blocks_q + 16'd1;
         end
         if (unit_valid_o && unit_ready_i) begin
@@ -633,6 +634,7 @@ module slp_port_front
   assign save_done_o = save_done;
   assign err_o = err_q;
   assign blocks_o = blocks_q;
+  assign block_o = block_q;
   assign in_req_o = in_req;
   assign running_o = running;
   assign kill_o = kill;
@@ -645,13 +647,22 @@ module slp_port_front
 
   assign idle_o = !in_valid && !more_groups_q && rob_empty && !syn_rsp_valid_o &&
       (state_q != JobStarting) && snap_idle;
-  assign wait_o = running &&
-      ((syn_rsp_valid_o && !syn_rsp_ready_i) || (!in_valid && !more_groups_q && rob_empty));
+  assign wait_o = (resid_open_q == '0) || (syn_rsp_valid_o && !syn_rsp_ready_i);
 
   // checks
   `SLP_ASSERT(
       bin_req_hold,
       bin_req_valid_o && !bin_req_ready_i && running |=> bin_req_valid_o || abort_i || drain_i || !running)
+  `SLP_ASSUME(syn_req_hold, syn_req_valid_i && !syn_req_ready_o |=> syn_req_valid_i)
+  `SLP_ASSUME(syn_req_stable, syn_req_valid_i && !syn_req_ready_o |=> $stable(syn_req_i))
+  `SLP_ASSERT(avc_resid_hold,
+              avc_resid_valid_o && !avc_resid_ready_i && !kill |=> avc_resid_valid_o || !running)
+  `SLP_ASSERT(hevc_resid_hold,
+              hevc_resid_valid_o && !hevc_resid_ready_i && !kill |=> hevc_resid_valid_o || !running)
+  `SLP_ASSERT(resid_stable, resid_valid && running && !resid_ready |=> $stable(resid_o)
+                            || !resid_valid)
+  `SLP_ASSERT(unit_hold, unit_valid_o && !unit_ready_i && !kill |=> unit_valid_o || !running)
+  `SLP_ASSERT(unit_stable, unit_valid_o && !unit_ready_i |=> $stable(unit_o) || !unit_valid_o)
   `SLP_ASSERT(own_walk_exclusive, !(own_issue && (resid_open_q != '0)))
   `SLP_ASSERT(start_after_begin, job_start_i && !drain_i |-> state_q == JobStarting)
   `SLP_ASSERT(no_request_in_drain, drain_i |-> !syn_req_ready_o)

@@ -12,7 +12,7 @@ module slp_err
     input logic [31:0] wdog_per_byte_i,
     input logic [31:0] wdog_per_block_i,
     input logic [LenW-1:0] slice_len_i,
-    input logic [15:0] blocks_i,
+    input logic block_i,
     input logic wait_i,
     output logic abort_o,
     output logic err_valid_o,
@@ -44,7 +44,6 @@ module slp_err
   logic [HalfW-1:0] block_low_q;
   logic block_carry_q;
   logic [BlockHighW-1:0] block_high_q;
-  logic [15:0] blocks_prev_q;
   logic [HalfW:0] byte_low_add;
   logic [HalfW:0] block_low_add;
 
@@ -113,7 +112,7 @@ module slp_err
   assign byte_low_add = (HalfW + 1)'(byte_low_q) +
       ((mplier_q != '0 && mplier_q[0]) ? (HalfW + 1)'(mcand_q[HalfW-1:0]) : '0);
   assign block_low_add = (HalfW + 1)'(block_low_q) +
-      ((blocks_i == blocks_prev_q + 16'd1) ? (HalfW + 1)'(wdog_per_block_i) : '0);
+      (block_i ? (HalfW + 1)'(wdog_per_block_i) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,7 +124,6 @@ module slp_err
       block_low_q <= '0;
       block_carry_q <= 1'b0;
       block_high_q <= '0;
-      blocks_prev_q <= '0;
     end else if (job_start_i) begin
       mcand_q <= ByteBudgetW'(wdog_per_byte_i);
       mplier_q <= slice_len_i;
@@ -135,7 +133,6 @@ module slp_err
       block_low_q <= '0;
       block_carry_q <= 1'b0;
       block_high_q <= '0;
-      blocks_prev_q <= '0;
     end else begin
       if (mplier_q != '0) begin
         mcand_q  <= mcand_q << 1;
@@ -148,7 +145,6 @@ module slp_err
       block_low_q <= block_low_add[HalfW-1:0];
       block_carry_q <= block_low_add[HalfW];
       block_high_q <= block_high_q + BlockHighW'(block_carry_q);
-      blocks_prev_q <= blocks_i;
     end
   end
 

@@ -72,6 +72,7 @@ module slp_cabac_dec
   logic eng_idle;
   logic wait_mem;
   logic wait_syn;
+  logic block_syn;
   slp_stall_t stall_cause;
 
   // unit reports
@@ -245,6 +246,7 @@ module slp_cabac_dec
       .byte_pos_i     (byte_pos),
       .stats_i        (stats),
       .syn_wait_i     (wait_syn),
+      .syn_block_i    (block_syn),
       .bits_starved_i (bits_starved),
       .nbr_req_i      (nbr_req),
       .nbr_ready_o    (nbr_ready),
@@ -274,6 +276,7 @@ module slp_cabac_dec
       .job_end_o           (job_end),
       .err_o               (err_ev[ErrSrcPort]),
       .blocks_o            (stats.blocks),
+      .block_o             (block_syn),
       .wait_o              (wait_syn),
       .unit_o              (unit),
       .unit_valid_o        (unit_valid),
@@ -307,6 +310,7 @@ module slp_cabac_dec
       .hevc_bin_req_valid_i(hevc_bin_req_valid),
       .hevc_bin_req_ready_o(hevc_bin_req_ready),
       .eng_idle_i          (eng_idle),
+      .walk_idle_i         (unit_idle.avc && unit_idle.hevc),
       .mem_wait_i          (wait_mem),
       .eng_window_i        (stall_window),
       .eng_init_i          (stall_init),

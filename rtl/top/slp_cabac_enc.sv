@@ -72,6 +72,7 @@ module slp_cabac_enc
   logic eng_idle;
   logic wait_mem;
   logic wait_syn;
+  logic block_syn;
   slp_stall_t stall_cause;
 
   // unit reports
@@ -234,6 +235,7 @@ module slp_cabac_enc
       .byte_pos_i     (stats.stream_bytes),
       .stats_i        (stats),
       .syn_wait_i     (wait_syn),
+      .syn_block_i    (block_syn),
       .bits_starved_i (1'b0),
       .nbr_req_i      (nbr_req),
       .nbr_ready_o    (nbr_ready),
@@ -263,6 +265,7 @@ module slp_cabac_enc
       .job_end_o           (job_end),
       .err_o               (err_ev[ErrSrcPort]),
       .blocks_o            (stats.blocks),
+      .block_o             (block_syn),
       .wait_o              (wait_syn),
       .unit_o              (unit),
       .unit_valid_o        (unit_valid),
@@ -293,6 +296,7 @@ module slp_cabac_enc
       .hevc_bin_req_ready_o(hevc_bin_req_ready),
       .bits_done_i         (bits_done),
       .eng_idle_i          (eng_idle),
+      .walk_idle_i         (unit_idle.avc && unit_idle.hevc),
       .arith_idle_i        (unit_idle.arith),
       .mem_wait_i          (wait_mem),
       .eng_window_i        (stall_window),

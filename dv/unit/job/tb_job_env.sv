@@ -175,6 +175,7 @@ module tb_job_env
   logic abort;
   logic [31:0] byte_pos;
   logic [15:0] blocks;
+  logic [15:0] blocks_prev;
   slp_rd_beat_t in_beat;
   logic in_valid;
   logic in_ready;
@@ -309,13 +310,16 @@ module tb_job_env
       .wdog_per_byte_i (wdog_per_byte),
       .wdog_per_block_i(wdog_per_block),
       .slice_len_i     (job_cfg.slice_len),
-      .blocks_i        (blocks),
+      .block_i         (blocks == blocks_prev + 16'd1),
       .wait_i          (wait_mem || model_wait),
       .abort_o         (abort),
       .err_valid_o     (err_valid),
       .err_code_o      (err_code),
       .err_pos_o       (err_pos)
   );
+
+  // the model engine counts blocks, the watchdog takes one pulse per block
+  always @(posedge clk) blocks_prev <= (!eng_rst_n || job_start) ? 16'd0 : blocks;
 
   tb_job_mem u_mem (
       .clk_i    (clk),

@@ -130,6 +130,7 @@ module port_env
   logic hevc_bin_req_valid;
   logic hevc_bin_req_ready;
   logic eng_idle;
+  logic walk_idle;
   logic job_active;
   logic mem_wait;
   logic eng_window;
@@ -188,6 +189,7 @@ module port_env
         .hevc_bin_req_ready_o(hevc_bin_req_ready),
         .bits_done_i         (bits_done),
         .eng_idle_i          (eng_idle),
+        .walk_idle_i         (walk_idle),
         .arith_idle_i        (eng_idle),
         .mem_wait_i          (mem_wait),
         .eng_window_i        (eng_window),
@@ -250,6 +252,7 @@ module port_env
         .hevc_bin_req_valid_i(hevc_bin_req_valid),
         .hevc_bin_req_ready_o(hevc_bin_req_ready),
         .eng_idle_i          (eng_idle),
+        .walk_idle_i         (walk_idle),
         .mem_wait_i          (mem_wait),
         .eng_window_i        (eng_window),
         .eng_init_i          (eng_init),
@@ -558,8 +561,8 @@ module port_env
     error_at = $urandom_range(1, length - 1);
     after = 0;
     end_invalid = 0;
-    may = (kinds[job] inside {JobHostAbort, JobWalkError, JobParserAbort, JobBadResid,
-                              JobEarlyBegin, JobSnapInvalid}) || (job == NumJobs - 1);
+    may = (kinds[job] inside {JobHostAbort, JobWalkError, JobBadResid, JobEarlyBegin,
+                              JobSnapInvalid}) || (job == NumJobs - 1);
 
     if (kinds[job] == JobWrongBegin) begin
       req = make_req(SynBegin);
@@ -583,9 +586,12 @@ module port_env
       if (i == error_at) begin
         case (kinds[job])
           JobParserAbort: begin
+            // the requests before the abort are carried out, and the abort itself is RspOk
             req = make_req(SynAbort);
             req.abort_code = ErrParserAbort;
             add(job, req, 0, 1, 0, '0);
+            exp_q[$].must_abort = 1'b0;
+            exp_q[$].status = RspOk;
             after = 1;
           end
           JobBadResid: begin
@@ -977,6 +983,7 @@ module port_env
 
   // the encoder engine stays busy for a few cycles after each request, as its queue drains
   assign eng_idle = (pend_q.size() == 0) && !walk_busy;
+  assign walk_idle = !walk_busy;
   assign end_accept = Encoder && bin_req_valid && bin_req_ready && enc_req.kind == BinTerminate &&
       enc_req.count != 5'(WalkMark) && enc_req.term != TermPcm && enc_req.value[0];
 

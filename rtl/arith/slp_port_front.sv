@@ -225,8 +225,8 @@ module slp_port_front
   assign is_hevc = (job_cfg_i.standard == StdHevc);
   assign running = (state_q == JobRunning);
 
-  // abort, own error or drain ends every owed response of the job; a SynAbort is taken only
-  // once nothing is owed, and its own response must stay RspOk
+  // abort, own error or drain ends every owed response of the job. A SynAbort is taken only
+  // when nothing is owed and must keep its RspOk, so it does not kill.
   assign kill = drain_i ||
       (abort_i && (state_q == JobRunning || state_q == JobEnding ||
                    (state_q == JobFailed && !abort_seen_q))) ||
@@ -321,9 +321,10 @@ module slp_port_front
             // a begin inside a running job fails that job, then starts as usual
             err_d = '{valid: 1'b1, code: ErrRequest};
           end else if (in_req.op == SynAbort) begin
-            // every earlier request is answered and its records have left the walk first,
-            // because the abort flushes the walk's record queue
-            if (rob_empty && walk_idle_i) begin
+            // every earlier request is answered, its records have left the walk and the
+            // engine has read its initial bits first, because the abort flushes the walk's
+            // record queue and the error position counts the bits read
+            if (rob_empty && walk_idle_i && !eng_init_i) begin
               in_pop = 1'b1;
               rob_push = 1'b1;
               rob_push_entry.status = RspOk;

@@ -370,3 +370,62 @@ contexts of a set, when ``snap_pending`` rises and that a copy keeps the
 engine busy, host aborts against a job waiting for its saved-set read,
 descriptor checks of saved-set jobs, overlapping addresses and the job that
 a late timeout is charged to.
+
+Release review
+--------------
+
+The release review read the RTL against the specification, and stress tests
+written from the specification ran long jobs under bus and port stalls. The
+rows below are the faults of the syntax port and the error unit (RR for the
+review, ST for the stress tests).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RR1
+     - The watchdog counted every cycle in which the port held a request or
+       owed a response, so a long H.264 slice of skipped macroblocks, which
+       has no residual block, ended in ``ErrWatchdog``.
+     - high
+     - ``wait_o`` of the port is high whenever no residual block is queued
+       or being walked, and while a response is held by the parser.
+     - ``wdog_skip_slice`` (both variants), ``err_watchdog``
+   * - RR2
+     - The residual block count of completion word 6 wrapped past 65535.
+     - medium
+     - The port's count saturates at 65535. The error unit takes a pulse
+       per block (``block_o``), so the per-block watchdog budget goes on
+       growing past the saturated count.
+     - ``count_blocks`` (both variants)
+   * - RR9
+     - The residual queue, the H.264 unit request, the payload of the
+       port's bin request and the parser's request had no handshake check.
+     - low
+     - Hold and stability assertions at the port, with the abort, drain and
+       job-state exceptions, and assumptions that the parser holds its
+       request until it is taken. The payload check leaves out the fields
+       that the engine ignores in a later bypass group.
+     - ``unit-port``, every top-level test, ``make formal``
+   * - ST1
+     - A ``SynAbort`` overtook the requests accepted before it. They and
+       the abort itself were answered ``RspAborted``, and their bins and
+       blocks were missing from the completion record.
+     - high
+     - A ``SynAbort`` waits until every earlier request has been answered
+       and the walk has handed on its records, then ends the job with
+       ``ErrParserAbort`` and is answered ``RspOk``.
+     - ``stress_parser_abort`` (both variants), ``err_parser_abort``,
+       ``unit-port``
+   * - ST3
+     - A ``SynSnapshot`` that waited for the saved-set buffer under a stalled
+       write channel was counted by the watchdog.
+     - medium
+     - The same ``wait_o`` change as RR1: no residual block is open while a
+       snapshot waits.
+     - ``stress_watchdog_hold`` (both variants)

@@ -66,8 +66,8 @@ about four minutes.
      - abc PDR, unbounded
      - proved in 8 s, 3 covers reached by step 12
    * - ``port_dec``
-     - ``slp_port_dec`` with ``slp_port_front``, ``slp_port_snap`` and
-       ``slp_port_rob``, as built
+     - ``slp_port_dec`` with ``slp_port_front``, ``slp_port_check``,
+       ``slp_port_snap`` and ``slp_port_rob``, as built
      - k-induction, depth 10, yices
      - proved in 21 s; the task without a soft reset in the begin
        handshake proved in 21 s; 7 covers reached by step 14

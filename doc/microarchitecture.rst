@@ -492,7 +492,8 @@ Errors and statistics
 ---------------------
 
 The port's ``wait_o`` is high in every cycle of a running job in which no
-residual block is queued or being walked, and the window's ``starved_o`` and
+residual block is queued or being walked or a response is held by the
+parser, and the window's ``starved_o`` and
 the job unit's ``wait_mem_o`` mark memory waits. The watchdog counts the
 other cycles. A bus timeout sets the sticky bus hang status at once, and the
 job unit completes the job without waiting for the engine to become idle,

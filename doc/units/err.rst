@@ -30,9 +30,10 @@ Ports
    * - ``slice_len_i``
      - in
      - descriptor word 3 of the running job (``job_cfg.slice_len``)
-   * - ``blocks_i``
+   * - ``block_i``
      - in
-     - residual blocks of the job so far, 0 after a start, counting up by 1
+     - one-cycle pulse for every residual block of the job, also after the
+       port's block count has saturated
    * - ``wait_i``
      - in
      - the engine waits on memory or the syntax port in this cycle
@@ -72,7 +73,7 @@ No multiplier is used. From the start the per-byte term is built as a
 shift-and-add product, one bit of ``slice_len`` per cycle, so it is complete
 at most 32 cycles after the start (earlier when the high bits of the length
 are 0). The per-block term grows by ``WDOG_PER_BLOCK`` in the cycle after
-each increment of ``blocks_i``. Both terms are kept as a low and a high half,
+each ``block_i`` pulse. Both terms are kept as a low and a high half,
 and the carry out of the low half reaches the high half one cycle later, so
 that no adder is wider than 33 bits. The three terms are summed into a
 registered 65-bit budget in three cycles: the low halves of the two terms,

@@ -18,8 +18,10 @@ two have in common. The variant files keep only what differs.
    * - Module
      - Contents
    * - ``slp_port_front``
-     - input queue, request checks, job states, issue stage, residual
-       queue, bin request multiplexer, stall cause
+     - input queue, job states, issue stage, residual queue, bin request
+       multiplexer, stall cause
+   * - ``slp_port_check``
+     - field checks of the oldest request, its engine bins
    * - ``slp_port_snap``
      - offer of a snapshot copy to the context store, the copy until its
        last beat, the dependent-slice save before a terminate bin
@@ -118,7 +120,8 @@ Requests
        every own engine request has its result
      - the same, once no block is open and ``arith_idle_i`` is high
    * - ``SynAbort``
-     - ``ErrParserAbort``, answered ``RspAborted``
+     - ``ErrParserAbort`` once every earlier request has been answered,
+       ``walk_idle_i`` is high and ``eng_init_i`` low, answered ``RspOk``
      - the same
 
 An engine request of the port itself is issued only when no residual block
@@ -230,6 +233,15 @@ the job. Every later request up to the next begin is answered
 high for at least one cycle and ``eng_idle_i`` is high. ``abort_i`` is ignored
 outside a running job.
 
+A ``SynAbort`` request waits in the input queue until the reorder buffer is
+empty, ``walk_idle_i`` is high and ``eng_init_i`` is low. The requests
+before it are thus answered with their own results, the records of their
+blocks have left the walk, which drops any record still queued on the abort
+that follows, and the error position includes the initial bits of the
+decoder engine.
+``ErrParserAbort`` then owes nothing, so the abort is answered ``RspOk`` and
+only the later requests of the job are answered ``RspAborted``.
+
 Soft reset
 ----------
 
@@ -261,12 +273,15 @@ Outputs for the job unit
        response register are empty, no begin waits for ``job_start_i`` and
        no snapshot copy is offered or running
    * - ``wait_o``
-     - a job runs and the port waits on the parser: a response is held by
-       ``syn_rsp_ready_i`` low, or no request is queued and no response is
-       owed
+     - the watchdog does not count this cycle: no residual block is queued
+       or being walked, or a response is held by ``syn_rsp_ready_i`` low
    * - ``blocks_o``
      - residual requests of the job taken by the walk, plus one rejected
-       with ``ErrRequest``; cleared by ``job_start_i``
+       with ``ErrRequest``; saturates at 65535 and is cleared by
+       ``job_start_i``
+   * - ``block_o``
+     - one-cycle pulse in the cycle in which ``blocks_o`` would count up,
+       also after it has saturated
 
 Stall causes
 ------------

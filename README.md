@@ -170,26 +170,18 @@ found by review, with its reason.
   saved-set flags of a later job's completion record.
 - 16-bit terminate and block counts of the completion record saturate on
   very large H.264 slices.
-- Five top-level tests fail on the current RTL in both variants and both
+- Three top-level tests fail on the current RTL in both variants and both
   simulators, and `dv/tests/known_failures.txt` lists them until the RTL is
-  corrected: `wdog_skip_slice` (the watchdog also counts cycles outside
-  residual blocks and ends a long slice of skipped macroblocks with
-  `ErrWatchdog`), `count_blocks` and `count_terminates` (the two counts of
-  completion word 6 wrap past 65,535 instead of saturating), `axi_error_pairs`
+  corrected: `count_terminates` (the terminate count of completion word 6
+  wraps past 65,535 instead of saturating), `axi_error_pairs`
   (BREADY falls for a cycle when an error R beat meets an error B response)
   and `err_prefetch_unbegun` (a read error that reaches a ready job before its
   begin does not fail it before it runs, so the job waits for a begin). The
   decoder's `err_stop_bit` also fails, because a cleared rbsp_stop_one_bit is
   not flagged as `ErrTrailing`.
-- `stress_parser_abort` fails in both variants: a `SynAbort` is carried out
-  ahead of requests accepted before it, which are answered `RspAborted`
-  with their bins and blocks left out, and is itself answered `RspAborted`.
 - `stress_host_abort` fails in the decoder: a `CTRL.ABORT` that lands just
   after a block was answered `RspOk` can drop that block's header and last
   beats, while word 3 of the completion record counts the beats around
   them.
-- `stress_watchdog_hold` fails in both variants: while the W channel
-  stalls, a second snapshot waiting for the saved-set buffer is counted by
-  the watchdog, which then ends a clean job with `ErrWatchdog`.
-- The three tests above are listed in `dv/tests/known_failures.txt` and left
+- `stress_host_abort` is listed in `dv/tests/known_failures.txt` and left
   out of `make coverage`.

@@ -417,9 +417,10 @@ review, ST for the stress tests).
        the abort itself were answered ``RspAborted``, and their bins and
        blocks were missing from the completion record.
      - high
-     - A ``SynAbort`` waits until every earlier request has been answered
-       and the walk has handed on its records, then ends the job with
-       ``ErrParserAbort`` and is answered ``RspOk``.
+     - A ``SynAbort`` waits until every earlier request has been answered,
+       the walk has handed on its records and the decoder engine has read
+       its initial bits. It then ends the job with ``ErrParserAbort`` and is
+       answered ``RspOk``.
      - ``stress_parser_abort`` (both variants), ``err_parser_abort``,
        ``unit-port``
    * - ST3

@@ -12,9 +12,7 @@ PNR_UNITS_common := slp_job slp_err slp_ctx slp_nbr
 PNR_UNITS_dec := slp_bits_dec slp_arith_dec slp_port_dec slp_avc_dec slp_hevc_dec
 PNR_UNITS_enc := slp_bits_enc slp_arith_enc slp_port_enc slp_avc_enc slp_hevc_enc
 
-# the H.265 encoder walk is also laid out and proved in its two halves
-PNR_HALVES := slp_hevc_enc_prep slp_hevc_enc_emit
-PNR_UNITS := $(PNR_UNITS_common) $(PNR_UNITS_dec) $(PNR_UNITS_enc) $(PNR_HALVES)
+PNR_UNITS := $(PNR_UNITS_common) $(PNR_UNITS_dec) $(PNR_UNITS_enc)
 
 # a unit takes the decoder list if that list holds its file
 unit_list = $(if $(shell grep -l '/$(1)\.sv$$' $(RTL_F_dec)),$(RTL_F_dec),$(RTL_F_enc))

@@ -375,10 +375,12 @@ Release review
 --------------
 
 Before release the RTL of both builds was reviewed against the interface and
-microarchitecture specifications. The review worked cases through the RTL
-and reported each fault with its failing case. Ids follow the review's
-numbering, and an S marks a case that the review suspected without showing
-it.
+microarchitecture specifications by a reviewer who had not written it. The
+review worked cases through the RTL and reported each fault with its failing
+case (RR, with RRS for a case it suspected without showing it). The stress
+tests (ST) and the tests written from the specification for the review's
+findings (RC) found four more. A finding fixed in two units has a row per
+unit.
 
 .. list-table::
    :header-rows: 1
@@ -389,6 +391,44 @@ it.
      - Severity
      - Fix
      - Covered by
+   * - RR1
+     - The watchdog counted every cycle in which the port held a request or
+       owed a response, so a long H.264 slice of skipped macroblocks, which
+       has no residual block, ended in ``ErrWatchdog``.
+     - high
+     - ``wait_o`` of the port is high whenever no residual block is queued
+       or being walked, and while a response is held by the parser.
+     - ``wdog_skip_slice`` (both variants), ``err_watchdog``
+   * - RR2
+     - The terminate-bin count of completion word 6 wraps past 65,535
+       instead of saturating.
+     - spec deviation
+     - Both engines hold the count at 65,535.
+     - ``count_terminates``
+   * - RR2
+     - The residual block count of completion word 6 wrapped past 65535.
+     - medium
+     - The port's count saturates at 65535. The error unit takes a pulse
+       per block (``block_o``), so the per-block watchdog budget goes on
+       growing past the saturated count.
+     - ``count_blocks`` (both variants)
+   * - RR3
+     - A slice whose rbsp_stop_one_bit is 0 ends ``RspEnded`` with no error.
+     - spec deviation
+     - The bit window keeps the last bit that the engine took, and the
+       trailing check fails with ``ErrTrailing`` at the stop bit's byte when
+       that bit is 0. Bit 0 of the engine's offset, which the review
+       proposed, is not the stop bit after a bypass bin of 1 on an odd range.
+     - ``err_stop_bit``, ``err_trailing``, ``corrupt``, ``unit-bits``
+   * - RR4
+     - The H.264 decoder walk withdraws a request that the engine has not
+       taken in the cycle after its own error, before the abort.
+     - spec deviation
+     - A failed walk keeps its request on offer until the engine takes it or
+       the abort comes, and issues nothing new. Its hold checks no longer
+       exempt errors.
+     - ``unit-avc`` (engine ready held low from the failing bins to the
+       abort)
    * - RR5
      - A B error response registered in the cycle in which an R error beat
        was reported lowered BREADY for that cycle, although RREADY and
@@ -412,6 +452,13 @@ it.
      - ``reset_soft`` (outputs in the engine reset), the memory's check of
        RREADY and BREADY through every soft reset (``reset_soft_parser``,
        ``reset_phases``, ``saved_reset``)
+   * - RR7
+     - A ``NextIndex`` that names the first bin's context is decoded as
+       ``NextSame`` with no assertion.
+     - robustness
+     - ``next_index_distinct`` asserts the rule for each outcome of bin A.
+       The conversion stays as a guard.
+     - every simulation (no test fires it), ``arith_wr`` proof
    * - RR8
      - The FIFO checked that a push into a full queue is dropped, which
        holds by construction, and nothing checked a pop of an empty queue,
@@ -426,6 +473,15 @@ it.
        ``unit-hevc``, ``unit-avc``, ``make top``); a copy with the
        own-result index queue of ``slp_port_dec`` cut to two entries fails
        ``unit-port`` on the new assertion
+   * - RR9
+     - The residual queue, the H.264 unit request, the payload of the
+       port's bin request and the parser's request had no handshake check.
+     - low
+     - Hold and stability assertions at the port, with the abort, drain and
+       job-state exceptions, and assumptions that the parser holds its
+       request until it is taken. The payload check leaves out the fields
+       that the engine ignores in a later bypass group.
+     - ``unit-port``, every top-level test, ``make formal``
    * - RR10
      - ``slp_rst_sync`` and ``slp_ram_1p`` had no assertions.
      - low
@@ -434,6 +490,26 @@ it.
        depth. ``slp_rst_sync`` asserts a known clear and output and the
        reset in the cycle after a clear.
      - ``unit-nbr``, ``unit-avc``, ``unit-job``, ``make top``
+   * - RR11
+     - 173 paths run combinationally from an input port of a unit to one of
+       its output ports. Five chains cross several units in one cycle, the
+       longest from the engine's result through a walk's next request, the
+       port's request mux and the context read back into the engine.
+     - low
+     - No change. The paths are the single-cycle request, result and
+       ready returns that the two-bin-per-cycle schedule is built on, and
+       the APB read path that answers without wait states. Unit layouts
+       budget 30 % of the cycle at each port for them, and the whole-build
+       layouts time every chain across the units at both corners.
+     - ``make pnr`` (``pnr-build-dec``, ``pnr-build-enc``)
+   * - RRS1
+     - Suspected: the decoder's chain from the engine's result through the
+       walk, the port's request mux and four 512-entry context reads may not
+       fit the 3.0 ns cycle.
+     - low
+     - No change. Synthesis with ideal clocks forecasts this path at the
+       slow corner; the routed whole decoder is the measure of the clock.
+     - ``make synth-dec``, ``make pnr-build-dec``
    * - RRS2
      - ``slp_job_sets`` pairs saved-set B responses with sets in order.
        After a saved-set burst is reported by the bus timeout and never
@@ -448,6 +524,17 @@ it.
        trusted, and the README's known issues describe the case.
      - specification rule (``ErrBusTimeout``), ``unit-axi`` (a set whose B
        response never comes)
+   * - ST1
+     - A ``SynAbort`` overtook the requests accepted before it. They and
+       the abort itself were answered ``RspAborted``, and their bins and
+       blocks were missing from the completion record.
+     - high
+     - A ``SynAbort`` waits until every earlier request has been answered,
+       the walk has handed on its records and the decoder engine has read
+       its initial bits. It then ends the job with ``ErrParserAbort`` and is
+       answered ``RspOk``.
+     - ``stress_parser_abort`` (both variants), ``err_parser_abort``,
+       ``unit-port``
    * - ST2
      - A ``CTRL.ABORT`` that lands just after a residual block was answered
        ``RspOk`` drops the beats of that block still held by the walk, among
@@ -462,6 +549,13 @@ it.
        the engine goes idle, so every beat of a block answered ``RspOk`` is
        written and counted.
      - ``stress_host_abort`` (decoder)
+   * - ST3
+     - A ``SynSnapshot`` that waited for the saved-set buffer under a stalled
+       write channel was counted by the watchdog.
+     - medium
+     - The same ``wait_o`` change as RR1: no residual block is open while a
+       snapshot waits.
+     - ``stress_watchdog_hold`` (both variants)
    * - RC1
      - A read error on the first input burst of a job that is prepared and
        already offered to the syntax port, but not yet begun, left the
@@ -474,75 +568,3 @@ it.
        the cycle before still starts the job, which is aborted at once with
        the error.
      - ``err_prefetch_unbegun`` (both variants)
-   * - RR2
-     - The terminate-bin count of completion word 6 wraps past 65,535
-       instead of saturating.
-     - spec deviation
-     - Both engines hold the count at 65,535.
-     - ``count_terminates``
-   * - RR3
-     - A slice whose rbsp_stop_one_bit is 0 ends ``RspEnded`` with no error.
-     - spec deviation
-     - The bit window keeps the last bit that the engine took, and the
-       trailing check fails with ``ErrTrailing`` at the stop bit's byte when
-       that bit is 0. Bit 0 of the engine's offset, which the review
-       proposed, is not the stop bit after a bypass bin of 1 on an odd range.
-     - ``err_stop_bit``, ``err_trailing``, ``corrupt``, ``unit-bits``
-   * - RR4
-     - The H.264 decoder walk withdraws a request that the engine has not
-       taken in the cycle after its own error, before the abort.
-     - spec deviation
-     - A failed walk keeps its request on offer until the engine takes it or
-       the abort comes, and issues nothing new. Its hold checks no longer
-       exempt errors.
-     - ``unit-avc`` (engine ready held low from the failing bins to the
-       abort)
-   * - RR7
-     - A ``NextIndex`` that names the first bin's context is decoded as
-       ``NextSame`` with no assertion.
-     - robustness
-     - ``next_index_distinct`` asserts the rule for each outcome of bin A.
-       The conversion stays as a guard.
-     - every simulation (no test fires it), ``arith_wr`` proof
-   * - RR1
-     - The watchdog counted every cycle in which the port held a request or
-       owed a response, so a long H.264 slice of skipped macroblocks, which
-       has no residual block, ended in ``ErrWatchdog``.
-     - high
-     - ``wait_o`` of the port is high whenever no residual block is queued
-       or being walked, and while a response is held by the parser.
-     - ``wdog_skip_slice`` (both variants), ``err_watchdog``
-   * - RR2
-     - The residual block count of completion word 6 wrapped past 65535.
-     - medium
-     - The port's count saturates at 65535. The error unit takes a pulse
-       per block (``block_o``), so the per-block watchdog budget goes on
-       growing past the saturated count.
-     - ``count_blocks`` (both variants)
-   * - RR9
-     - The residual queue, the H.264 unit request, the payload of the
-       port's bin request and the parser's request had no handshake check.
-     - low
-     - Hold and stability assertions at the port, with the abort, drain and
-       job-state exceptions, and assumptions that the parser holds its
-       request until it is taken. The payload check leaves out the fields
-       that the engine ignores in a later bypass group.
-     - ``unit-port``, every top-level test, ``make formal``
-   * - ST1
-     - A ``SynAbort`` overtook the requests accepted before it. They and
-       the abort itself were answered ``RspAborted``, and their bins and
-       blocks were missing from the completion record.
-     - high
-     - A ``SynAbort`` waits until every earlier request has been answered,
-       the walk has handed on its records and the decoder engine has read
-       its initial bits. It then ends the job with ``ErrParserAbort`` and is
-       answered ``RspOk``.
-     - ``stress_parser_abort`` (both variants), ``err_parser_abort``,
-       ``unit-port``
-   * - ST3
-     - A ``SynSnapshot`` that waited for the saved-set buffer under a stalled
-       write channel was counted by the watchdog.
-     - medium
-     - The same ``wait_o`` change as RR1: no residual block is open while a
-       snapshot waits.
-     - ``stress_watchdog_hold`` (both variants)

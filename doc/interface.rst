@@ -747,7 +747,11 @@ sub-block 0. A block with ``cbf`` 0 is a header alone.
 
 The decoder writes the header into the slot before the block's sub-blocks
 after the block ends. Its record stream must fit the capacity, otherwise the
-job ends with ``ErrRecordOverflow``. The encoder reads exactly the
+job ends with ``ErrRecordOverflow``. In a job that ends with an error, the
+records of every block answered ``RspOk`` are complete. Sub-block beats of a
+block still open when the job ends can be written without its header, and
+word 3 of the completion record then counts the header's slot, so a host
+reads the records of a failed job only up to its last answered block. The encoder reads exactly the
 descriptor's record length. A residual request with no record left is
 ``ErrRecordUnderrun``, a header whose fields disagree with the residual
 request or with the standard is ``ErrRecordField``, a listed sub-block

@@ -370,3 +370,201 @@ contexts of a set, when ``snap_pending`` rises and that a copy keeps the
 engine busy, host aborts against a job waiting for its saved-set read,
 descriptor checks of saved-set jobs, overlapping addresses and the job that
 a late timeout is charged to.
+
+Release review
+--------------
+
+Before release the RTL of both builds was reviewed against the interface and
+microarchitecture specifications by a reviewer who had not written it. The
+review worked cases through the RTL and reported each fault with its failing
+case (RR, with RRS for a case it suspected without showing it). The stress
+tests (ST) and the tests written from the specification for the review's
+findings (RC) found four more. A finding fixed in two units has a row per
+unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RR1
+     - The watchdog counted every cycle in which the port held a request or
+       owed a response, so a long H.264 slice of skipped macroblocks, which
+       has no residual block, ended in ``ErrWatchdog``.
+     - high
+     - ``wait_o`` of the port is high whenever no residual block is queued
+       or being walked, and while a response is held by the parser.
+     - ``wdog_skip_slice`` (both variants), ``err_watchdog``
+   * - RR2
+     - The terminate-bin count of completion word 6 wraps past 65,535
+       instead of saturating.
+     - spec deviation
+     - Both engines hold the count at 65,535.
+     - ``count_terminates``
+   * - RR2
+     - The residual block count of completion word 6 wrapped past 65535.
+     - medium
+     - The port's count saturates at 65535. The error unit takes a pulse
+       per block (``block_o``), so the per-block watchdog budget goes on
+       growing past the saturated count.
+     - ``count_blocks`` (both variants)
+   * - RR3
+     - A slice whose rbsp_stop_one_bit is 0 ends ``RspEnded`` with no error.
+     - spec deviation
+     - The bit window keeps the last bit that the engine took, and the
+       trailing check fails with ``ErrTrailing`` at the stop bit's byte when
+       that bit is 0. Bit 0 of the engine's offset, which the review
+       proposed, is not the stop bit after a bypass bin of 1 on an odd range.
+     - ``err_stop_bit``, ``err_trailing``, ``corrupt``, ``unit-bits``
+   * - RR4
+     - The H.264 decoder walk withdraws a request that the engine has not
+       taken in the cycle after its own error, before the abort.
+     - spec deviation
+     - A failed walk keeps its request on offer until the engine takes it or
+       the abort comes, and issues nothing new. Its hold checks no longer
+       exempt errors.
+     - ``unit-avc`` (engine ready held low from the failing bins to the
+       abort)
+   * - RR5
+     - A B error response registered in the cycle in which an R error beat
+       was reported lowered BREADY for that cycle, although RREADY and
+       BREADY are specified high out of reset.
+     - medium
+     - ``slp_axi`` reports a read and a write error of one cycle in two
+       fields of its error report, and ``slp_job`` records the read error
+       where both name one job. BREADY no longer depends on the reports.
+     - ``axi_error_kinds`` (a read and a write error in one cycle, for two
+       jobs and for one), the memory's check of RREADY and BREADY in every
+       test, ``unit-axi``
+   * - RR6
+     - RREADY and BREADY stay high through the engine reset of a soft
+       reset, while the specification said that the ports behave as during
+       a pin reset.
+     - low
+     - Specification: the AXI4 manager is on the pin reset and idle after
+       the drain, so no response can arrive. The Reset section gives every
+       port's level in that reset and the cycle in which RREADY and BREADY
+       rise after a pin reset.
+     - ``reset_soft`` (outputs in the engine reset), the memory's check of
+       RREADY and BREADY through every soft reset (``reset_soft_parser``,
+       ``reset_phases``, ``saved_reset``)
+   * - RR7
+     - A ``NextIndex`` that names the first bin's context is decoded as
+       ``NextSame`` with no assertion.
+     - robustness
+     - ``next_index_distinct`` asserts the rule for each outcome of bin A.
+       The conversion stays as a guard.
+     - every simulation (no test fires it), ``arith_wr`` proof
+   * - RR8
+     - The FIFO checked that a push into a full queue is dropped, which
+       holds by construction, and nothing checked a pop of an empty queue,
+       so an instance that pushes or pops without the handshake could lose
+       an entry unseen.
+     - low
+     - The parameters ``PushUnchecked`` and ``PopUnchecked`` turn on
+       assertions that every push finds room and every pop finds an entry.
+       They are set at the five instances that rely on a bound instead of
+       the handshake.
+     - every test with assertions on (``unit-port``, ``unit-job``,
+       ``unit-hevc``, ``unit-avc``, ``make top``); a copy with the
+       own-result index queue of ``slp_port_dec`` cut to two entries fails
+       ``unit-port`` on the new assertion
+   * - RR9
+     - The residual queue, the H.264 unit request, the payload of the
+       port's bin request and the parser's request had no handshake check.
+     - low
+     - Hold and stability assertions at the port, with the abort, drain and
+       job-state exceptions, and assumptions that the parser holds its
+       request until it is taken. The payload check leaves out the fields
+       that the engine ignores in a later bypass group.
+     - ``unit-port``, every top-level test, ``make formal``
+   * - RR10
+     - ``slp_rst_sync`` and ``slp_ram_1p`` had no assertions.
+     - low
+     - ``slp_ram_1p`` takes the reset for its checks and asserts a known
+       request, a known write enable and address, and an address below the
+       depth. ``slp_rst_sync`` asserts a known clear and output and the
+       reset in the cycle after a clear.
+     - ``unit-nbr``, ``unit-avc``, ``unit-job``, ``make top``
+   * - RR11
+     - 173 paths run combinationally from an input port of a unit to one of
+       its output ports. Five chains cross several units in one cycle, the
+       longest from the engine's result through a walk's next request, the
+       port's request mux and the context read back into the engine.
+     - low
+     - No change. The paths are the single-cycle request, result and
+       ready returns that the two-bin-per-cycle schedule is built on, and
+       the APB read path that answers without wait states. Unit layouts
+       budget 30 % of the cycle at each port for them, and the whole-build
+       layouts time every chain across the units at both corners.
+     - ``make pnr`` (``pnr-build-dec``, ``pnr-build-enc``)
+   * - RRS1
+     - Suspected: the decoder's chain from the engine's result through the
+       walk, the port's request mux and four 512-entry context reads may not
+       fit the 3.0 ns cycle.
+     - low
+     - No change. Synthesis with ideal clocks forecasts this path at the
+       slow corner; the routed whole decoder is the measure of the clock.
+     - ``make synth-dec``, ``make pnr-build-dec``
+   * - RRS2
+     - ``slp_job_sets`` pairs saved-set B responses with sets in order.
+       After a saved-set burst is reported by the bus timeout and never
+       answers, the next B response is paired with it, so later write
+       errors are charged to the wrong set kind and job.
+     - low
+     - No fix. Every AXI stream pairs its responses with its bursts in
+       issue order and keeps a timed-out burst until it answers, so
+       ``slp_axi`` charges that later response to the same wrong job, and a
+       late response cannot be told from a lost one. The specification
+       requires a pin reset after a bus timeout before later jobs are
+       trusted, and the README's known issues describe the case.
+     - specification rule (``ErrBusTimeout``), ``unit-axi`` (a set whose B
+       response never comes)
+   * - ST1
+     - A ``SynAbort`` overtook the requests accepted before it. They and
+       the abort itself were answered ``RspAborted``, and their bins and
+       blocks were missing from the completion record.
+     - high
+     - A ``SynAbort`` waits until every earlier request has been answered,
+       the walk has handed on its records and the decoder engine has read
+       its initial bits. It then ends the job with ``ErrParserAbort`` and is
+       answered ``RspOk``.
+     - ``stress_parser_abort`` (both variants), ``err_parser_abort``,
+       ``unit-port``
+   * - ST2
+     - A ``CTRL.ABORT`` that lands just after a residual block was answered
+       ``RspOk`` drops the beats of that block still held by the walk, among
+       them its header, while completion word 3 counts the header slot the
+       record writer reserved. The record stream then has a hole where the
+       block's header belongs.
+     - high
+     - The walks load a block's record beats only once its response is
+       sent, and an abort no longer clears them: the H.264 walk's record
+       output and the H.265 record queue are cleared only by a job start
+       (the engine is idle then) and the engine reset. The job closes after
+       the engine goes idle, so every beat of a block answered ``RspOk`` is
+       written and counted.
+     - ``stress_host_abort`` (decoder)
+   * - ST3
+     - A ``SynSnapshot`` that waited for the saved-set buffer under a stalled
+       write channel was counted by the watchdog.
+     - medium
+     - The same ``wait_o`` change as RR1: no residual block is open while a
+       snapshot waits.
+     - ``stress_watchdog_hold`` (both variants)
+   * - RC1
+     - A read error on the first input burst of a job that is prepared and
+       already offered to the syntax port, but not yet begun, left the
+       offer standing. A later begin was answered ``RspOk`` and the job
+       completed ``ErrAxiRead`` without ``NotRun``, and with no begin the
+       job never completed.
+     - high
+     - ``slp_job_seq`` withdraws the offer in the cycle the error shows and
+       retires the job with ``NotRun``. A begin that the port accepted in
+       the cycle before still starts the job, which is aborted at once with
+       the error.
+     - ``err_prefetch_unbegun`` (both variants)

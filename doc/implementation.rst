@@ -170,17 +170,6 @@ wall time of its target.
    * - ``slp_bits_enc``, ``slp_arith_enc``, ``slp_port_enc``,
        ``slp_avc_enc``, ``slp_hevc_enc``
      - encoder
-   * - ``slp_hevc_enc_prep``, ``slp_hevc_enc_emit``
-     - encoder, the two halves of ``slp_hevc_enc`` again on their own
-   * - ``slp_hevc_enc_read``
-     - encoder, the record reader of ``slp_hevc_enc`` on its own, once its
-       file is in ``rtl/slp_cabac_enc.f``
-
-``slp_hevc_enc`` is laid out whole and in its parts, the record reader, the
-preparation and the emit stage. The parts are proved on their own because the
-proof of the whole unit has ended without an answer (see the results).
-``make pnr`` takes ``slp_hevc_enc_read`` into its list when the encoder's file
-list names ``rtl/hevc/slp_hevc_enc_read.sv``.
 
 In a unit layout the port delays of the constraints stand for the neighbor
 units, so a path between two units has 30 % of the cycle on each side. The top
@@ -829,7 +818,7 @@ router's DRC report and met the clock at both corners:
      - 0 ps or more
 
 Its worst setup path at WC runs from the engine reset synchronizer
-(``u_core.u_eng_rst.sync_q[1]``) to ``u_hevc.u_res.q[225]``.
+(``u_core.u_eng_rst.sync_q[1]``) to ``u_hevc.u_res.state_q[225]``.
 
 Layout of the whole builds (``make pnr``, RTL of 3840839):
 

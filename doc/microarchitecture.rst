@@ -20,7 +20,8 @@ Units
    * - ``slp_core``
      - both
      - reset synchronizers, ``slp_job``, ``slp_err``, ``slp_ctx``,
-       ``slp_nbr`` and the statistics wiring, shared by both top levels
+       ``slp_nbr``, and the merge of the units' idle, wait and statistics
+       outputs, shared by both top levels
    * - ``slp_job``
      - both
      - registers, descriptor ring, job sequencing, table load, AXI4 master
@@ -51,6 +52,53 @@ Units
    * - ``slp_nbr``
      - both
      - H.264 neighbor line buffer on the single-port macro
+
+Top level
+---------
+
+``slp_cabac_dec`` and ``slp_cabac_enc`` have the same ports. Each contains
+``slp_core`` (``u_core``), its syntax port (``u_port``), engine
+(``u_arith``), bit stream unit (``u_bits``) and the two walks (``u_avc`` and
+``u_hevc``), connected by name. The only logic of a top level steers the job
+stream by the standard of the running job. The decoder passes the records of
+the walk of that standard to ``slp_core``, and the encoder offers the record
+stream to that walk and returns its ready.
+
+The units report to ``slp_core`` through these inputs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Sources and use
+   * - ``unit_idle_i``
+     - ``slp_unit_idle_t``
+     - ``idle_o`` of the bit stream unit, engine, syntax port and walks. The
+       engine is idle for the next job when every unit but the port is idle,
+       the line buffer is idle and no context copy is running. The port's
+       flag only ends the soft-reset drain.
+   * - ``unit_err_i``
+     - ``slp_err_ev_t`` per source, ``ErrSrcBits`` to ``ErrSrcHevc``
+     - ``err_o`` of each unit, to ``slp_err``
+   * - ``stats_i``
+     - ``slp_job_stats_t``
+     - bin counters of the engine, block counter of the port and byte
+       counter of the bit stream unit. The top level ties ``record_bytes``
+       to zero, because ``slp_job`` counts record bytes itself.
+   * - ``byte_pos_i``
+     - 32 bits
+     - ``byte_pos_o`` of ``slp_bits_dec``, or the byte counter of
+       ``slp_bits_enc``
+   * - ``syn_wait_i``, ``bits_starved_i``
+     - 1 bit each
+     - ``wait_o`` of the port and ``starved_o`` of ``slp_bits_dec`` (low in
+       the encoder). A cycle with either high is a wait for the watchdog.
+
+Each variant ties off the stream of ``slp_core`` that belongs to the other:
+the decoder has no slice output (``sout_beat_i``, ``sout_valid_i``,
+``overflow_i``) and the encoder no record output (``rec_beat_i``,
+``rec_valid_i``). Their ready outputs are left open.
 
 Job sequencing
 --------------
@@ -212,12 +260,15 @@ the number of bits consumed since the start of the slice data, modulo 8. The
 window refills by at least 14 bits per cycle whenever the packet has data.
 
 ``trail_check_i`` is pulsed by the port after an end-of-slice terminate bin
-of 1. The window then checks that the bits up to the next byte boundary are
-0 and that every remaining byte of the packet is 0x00 (cabac_zero_words
-after emulation-prevention removal), pulses ``trail_done_o``, and reports
-``ErrTrailing`` before ``trail_done_o`` if the check fails. The last bit that
-the engine read into its offset register is the rbsp_stop_one_bit, so the
-window position after that terminate bin is the first alignment bit.
+of 1. No bit is read after that bin, so the last bit that the engine took
+from the window is the rbsp_stop_one_bit and the window position is the
+first alignment bit. The window then checks that the stop bit is 1, that the
+bits up to the next byte boundary are 0 and that every remaining byte of the
+packet is 0x00 (cabac_zero_words after emulation-prevention removal), pulses
+``trail_done_o``, and reports ``ErrTrailing`` before ``trail_done_o`` if the
+check fails. The stop bit is kept as it leaves the window. Bit 0 of the
+offset register is not the stop bit in general, because a bypass bin of 1 on
+an odd range changes that bit after the stream bit has entered.
 
 ``byte_pos_o`` is the number of slice bytes (before removal, counting the
 emulation-prevention bytes) that contain consumed bits. ``stream_bytes_o`` is
@@ -444,7 +495,8 @@ Errors and statistics
 ---------------------
 
 The port's ``wait_o`` is high in every cycle of a running job in which no
-residual block is queued or being walked, and the window's ``starved_o`` and
+residual block is queued or being walked or a response is held by the
+parser, and the window's ``starved_o`` and
 the job unit's ``wait_mem_o`` mark memory waits. The watchdog counts the
 other cycles. A bus timeout sets the sticky bus hang status at once, and the
 job unit completes the job without waiting for the engine to become idle,

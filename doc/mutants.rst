@@ -152,10 +152,6 @@ Results
      - ``slp_axi_wr_rec``
      - control
      - killed by ``unit-axi``
-   * - M12
-     - ``slp_axi_report``
-     - control
-     - killed by ``unit-axi``
    * - M13
      - ``slp_arith_enc``
      - control
@@ -225,9 +221,13 @@ Results
      - data
      - killed by ``unit-axi``
    * - M31
-     - ``slp_port_front``
+     - ``slp_port_snap``
      - control
      - killed by ``unit-port``
+   * - M32
+     - ``slp_avc_enc``
+     - control
+     - killed by ``unit-avc``
 
 Survivors
 ---------
@@ -240,13 +240,14 @@ wait. M05 survived once the H.265 encoder walk stopped emptying its record
 packet after an abort, and is killed again by a check that the walk is never
 idle while a block is under way.
 
-M16 sets ``ky_term_q`` at reset instead of clearing it. The flag is read only
-in the last-position phase, and every block enters that phase through a
-block start that clears it, as does a flush, so no test can see the fault.
+M16 sets ``y_prefix_ended_q`` at reset instead of clearing it. The flag is
+read only in the last-position phase, and every block enters that phase
+through a block start that clears it, as does a flush, so no test can see the
+fault.
 It was proved equivalent with eqy on the earlier request walk, but that
 proof no longer passed once the walk was restructured into registered
 candidate states and a late pick. The loop that carries the argument
-(``seq_q``, the candidates, the pick and the requests formed from them) was
+(``state_q``, the candidates, the pick and the requests formed from them) was
 left unmatched, while the ports of the flattened form and context instances,
 which are other names of the loop's nets, stayed matched. Their ``rst_ni``
 became a free cut point, so the loop started from any state rather than from
@@ -255,10 +256,13 @@ run also reported 48 bits of ``desc_q``). Those ports are now left unmatched
 too.
 
 M16 stays waived until the reworked proof is recorded as passing. The proof
-was last run on 2026-12-20 on the current RTL, with two jobs. After 18
-minutes it had proved 449 of its 2,519 partitions, among them
-``bin_req_valid_o``, and found none unequal, when the proof tool crashed
-because the disk had filled up. Its work folder takes about 1.7 GB.
+was last run at length on 2026-12-20, with two jobs. After 18 minutes it had
+proved 449 of its 2,519 partitions, among them ``bin_req_valid_o``, and found
+none unequal, when the proof tool crashed because the disk had filled up. Its
+work folder takes about 1.7 GB. That run read the RTL from before the
+candidate states moved into ``slp_hevc_dec_candidate`` and the walk's signals
+were renamed. On the current RTL the proof was only started, to check that it
+reads its sources and reaches its 2,517 partitions, and then stopped.
 
 Removed rows and later draws
 ----------------------------
@@ -277,6 +281,11 @@ Every row's line number was brought up to date. This matters for M04 and
 M22, whose text also appears elsewhere in their old files, where the nearest
 match would have been a different statement (a reset branch).
 
+Later renaming of the signals of the H.264 walks, the syntax port and the
+arithmetic engines changed the text of M13 and M28, and M31 moved with the
+snapshot copy into ``slp_port_snap``. Each of these rows still plants the
+same fault on the renamed or moved line.
+
 M31 was drawn to bring the table back to thirty rows, with the seed text
 ``slipway-cabac mutants, second draw``::
 
@@ -285,3 +294,13 @@ M31 was drawn to bring the table back to thirty rows, with the seed text
 The script adds rows of each kind until half of the total stand as control
 and half as data. With fourteen control rows and fifteen data rows standing,
 it drew one control line.
+
+M12 left the table when BREADY stopped depending on the error reports of
+``slp_axi_report``, because its line no longer holds an operator. M32 was
+drawn in its place with the seed text ``slipway-cabac mutants, third
+draw``::
+
+   dv/mutants/draw.py "slipway-cabac mutants, third draw" 30 dv/mutants/mutants.tsv
+
+Again fourteen control rows and fifteen data rows stood, so it drew one
+control line.

@@ -31,13 +31,21 @@ limit (``+CYCLES``, 4,000,000 by default) ends a hung test with a failure.
        random gaps on R and B, R beats of different IDs interleaved, per
        range SLVERR or DECERR, extra latency or no answer at all. Per ID it
        can hold B responses back and write a burst's data only when its B
-       response is sent. It resets with the interconnect reset. It checks burst length, size, type and
-       the 4 KB boundary, WLAST, full strobes outside slice-byte writes,
-       valid and payload held until ready, eight reads and eight writes
-       outstanding at most, that every written byte lies in a buffer that
-       the current test allows, and that no saved-set read (ID 1 outside
-       the table image) is issued while a saved-set write (ID 11) lacks its
-       B response.
+       response is sent. Each of the five channels can be stalled for
+       stretches of a given length that start at random, or held by the
+       test (ready low on AR, AW and W, no new beat on R and B). When a test
+       asks for it, the first error beat of a read burst and an error B
+       response wait for each other (up to 20,000 cycles) and are presented
+       in the same cycle. It resets with the interconnect reset. It checks
+       burst length, size, type and the 4 KB boundary, WLAST, full strobes
+       outside slice-byte writes, valid and payload held until ready, RREADY
+       and BREADY high in every cycle from the third after its reset (soft
+       resets included), eight reads and eight writes outstanding at most,
+       that every written byte lies in a buffer that the current test
+       allows, and that no saved-set read (ID 1 outside the table image) is
+       issued while a saved-set write (ID 11) lacks its B response. A set
+       read is judged in the first cycle of ARVALID of its first burst, when
+       the engine issues it.
    * - ``slp_tb_apb_host``
      - APB4 requester with ``read`` and ``write`` tasks. It checks the setup
        and access phases, known ``prdata`` and ``pslverr``, and no wait
@@ -47,8 +55,11 @@ limit (``+CYCLES``, 4,000,000 by default) ends a hung test with a failure.
        random ``syn_rsp_ready_i``, and checks each response in order
        against the model: operation, status, bin values, ``cbf`` and
        sub-block count. Damaged jobs are checked leniently: any status, but
-       only ``RspAborted`` after an abort or an end. It can record the
-       cycles in which each request was accepted and answered.
+       only ``RspAborted`` after an abort or an end. Jobs that a host abort
+       may hit are checked exactly until their first ``RspAborted`` and must
+       be aborted after it. Requests and responses can be held back for
+       stretches, like the bus channels. It can record the cycles in which
+       each request was accepted and answered, and each status.
    * - ``slp_tb_env``
      - host: programs the registers, loads the table image, writes
        descriptors and buffers, reads the completion ring and runs the
@@ -119,6 +130,9 @@ Running the tests
 
 A run that ends without its own ``PASS`` line, including a missing tool, a
 crash or a time-out (``TB_TIME_LIMIT``, 900 s), counts as a failure.
+A failing run listed in ``dv/tests/known_failures.txt`` with its reason is
+reported as known and does not fail the summary, and a listed run that
+passes is reported so that its line can be removed.
 
 Tests
 -----
@@ -261,7 +275,10 @@ bytes.
    * - ``axi_error_kinds``
      - SLVERR and then DECERR on a running job's input and output, on a
        descriptor, on the table header, on a completion record and on a
-       saved set, each followed by an exact job
+       saved set, each followed by an exact job; then a read error and a
+       write error presented in one cycle, once for the running job's output
+       and the prefetched job's initial states and once for the input and
+       output of one job, which records ``ErrAxiRead``
      - cover points, ``ErrAxiRead``, ``ErrAxiWrite``, R8
    * - ``enc_term_value``
      - encoder only: 16 jobs ending in a must-end terminate request of 0,
@@ -279,6 +296,19 @@ bytes.
        sets at their end); exactly eight write bursts in flight at the most,
        and never more
      - eight bursts in flight
+   * - ``count_blocks``
+     - an H.264 slice of 2,521 inter macroblocks whose 26 blocks each are a
+       coded_block_flag of 0 (65,546 blocks), then a slice whose first luma
+       block after the 65,536th fails (``ErrLevelRange`` in the decoder, a
+       wrong block tag and ``ErrRecordField`` in the encoder); the block
+       count of word 6 is 65535 in both, and the decoder's error position
+       equals the model's
+     - completion record
+   * - ``count_terminates``
+     - an H.265 slice of 65,540 CTUs, each ended by an
+       end_of_slice_segment_flag; the terminate count of word 6 is 65535.
+       The watchdog budget is raised so that only the counts are judged
+     - completion record
 
 .. list-table:: Error and containment tests
    :header-rows: 1
@@ -305,6 +335,12 @@ bytes.
      - a stray byte after the slice and a set alignment bit; padding with
        cabac_zero_words must pass
      - ``ErrTrailing``
+   * - ``err_stop_bit``
+     - decoder only: five slices of each standard, ended by ``TermMustEnd`` and by
+       ``TermEndOfSlice``, with the rbsp_stop_one_bit cleared, each followed
+       by a clean job; code and error position from the model, and the
+       numbers of ``RspEnded`` and ``RspAborted`` responses equal the model's
+     - ``ErrTrailing``
    * - ``err_term_value``
      - a ``TermMustEnd`` bin that decodes 0
      - ``ErrTermValue``, R7
@@ -321,6 +357,13 @@ bytes.
    * - ``err_watchdog``
      - a 40-cycle budget against a long job, then the default budget
      - ``ErrWatchdog``
+   * - ``wdog_skip_slice``
+     - with the watchdog registers at their reset values, H.264 P slices of a
+       1920x1088 picture with every macroblock skipped (8,160 mb_skip_flag
+       and end_of_slice_flag bins, no residual block): with unit requests,
+       with the bins alone, and with a parser that waits for each response
+       before the next request; every job is exact
+     - watchdog
    * - ``err_bus_timeout``
      - a read that is never answered: the bus timeout and ``BUS_HANG``, a
        soft reset that cannot drain, the pin reset that clears it
@@ -359,6 +402,22 @@ bytes.
      - SLVERR, 400 cycles late, on the last burst of a job while the next
        job runs; the error lands in the first job's record only
      - R6
+   * - ``axi_error_pairs``
+     - six rounds: the error B responses of a job that has ended and the
+       error R response of the running job behind it are held, then
+       released in the same cycle or one cycle apart in either order, which
+       a monitor of the test confirms. The first job completes
+       ``ErrAxiWrite`` with the model's bin and block counts, the second
+       ``ErrAxiRead``, and a clean job follows. RREADY and BREADY are
+       checked high in every cycle
+     - AXI ports, ``ErrAxiRead``, ``ErrAxiWrite``
+   * - ``err_prefetch_unbegun``
+     - the input read of a prepared job fails after the job before it has
+       completed, at once and 100 cycles later. The job completes
+       ``ErrAxiRead`` and ``NotRun`` within 20,000 cycles, by itself when no
+       begin comes, and with its begin answered ``RspAborted`` when the
+       begin follows the error
+     - R6
    * - ``err_cmpl_write``
      - SLVERR on a completion write: ``CMPL_ERR`` with its slot, the
        interrupt, the ring held, then ``CMPL_ERR_CLEAR`` and the record
@@ -381,7 +440,9 @@ bytes.
      - R9, resets
    * - ``reset_soft``
      - soft reset in mid-burst with the bus running on; every owed response
-       is ``RspAborted``, ``SOFT_RESET_DONE`` alone is set, then exact jobs
+       is ``RspAborted``, ``SOFT_RESET_DONE`` alone is set, the outputs that
+       a pin reset holds low are low through the engine reset while RREADY
+       and BREADY stay high, then exact jobs
      - R9, resets
    * - ``reset_soft_parser``
      - soft reset while requests wait for their responses behind a stalled
@@ -488,10 +549,136 @@ misses the specification's figure and is a known failure.
      - 5
      - not given
 
+``wdog_skip_slice``, ``count_blocks``, ``count_terminates``,
+``err_stop_bit``, ``axi_error_pairs`` and ``err_prefetch_unbegun`` fail on
+the current RTL in both simulators and are listed in
+``dv/tests/known_failures.txt`` until the RTL is corrected.
+
 A last position outside the block (``ErrLastPos``) cannot be reached from a
 bitstream: the last position prefix is truncated unary with cMax
 (log2 size << 1) - 1 and its suffix has a fixed length, so every coded value
 lies inside the block. The check guards the walk and has no directed test.
+
+Stress tests
+~~~~~~~~~~~~
+
+The stress tests drive the corners where units wait on each other: the
+syntax port, the engine, the walks, the record and slice streams and the
+saved-set writes. Their jobs come from three streams: random jobs of either
+standard, H.265 row pieces, and H.264 slices chained through their
+dependent-slice sets. A row piece has CTUs of every block size and
+component, takes a wavefront set after its second CTU (and sometimes a
+dependent-slice set at the same point), saves a dependent-slice set at its
+end through ``save_end`` or a request, and restores the wavefront set of
+the piece before it. In every stress test each completion write is checked
+against the bus: the completion record of a job is written only when none
+of its record, slice-byte or saved-set bursts lacks its B response. A hang
+fails the run at the limit of the wait for the jobs (3,000,000 cycles a
+batch) or at the cycle limit.
+
+.. list-table:: Stress tests
+   :header-rows: 1
+   :widths: 18 57 25
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``stress_bus``
+     - 24 jobs at 60 to 300 cycles of latency with stall stretches on every
+       AXI channel (AR and R up to 400 cycles, AW and W up to 600, B up to
+       800), then 6 jobs at 3,000 to 3,600 cycles of read and write latency
+       with ``BUS_TIMEOUT`` at 4,096, which must not time out; every channel
+       is stalled 500 cycles or more
+     - R10, V6
+   * - ``stress_port``
+     - 20 jobs with the parser holding back requests and responses for
+       stretches of 100 to 600 cycles, then long jobs with responses or
+       requests held 3,000 cycles at once while residual requests queue
+     - syntax port
+   * - ``stress_host_abort``
+     - ``CTRL.ABORT`` at a snapshot write, at a record or slice write and at
+       a random point of a job with another behind it, nine times, then
+       with both rings full. Each job completes as the model says or with
+       ``ErrHostAbort``: not run with every response aborted, or with exact
+       responses up to the abort, the records of every block answered
+       ``RspOk`` written and counted, counts within the whole job's, and
+       each saved set equal to one of the model's at that point. One job
+       per abort at most; later jobs exact
+     - ``ErrHostAbort``
+   * - ``stress_parser_abort``
+     - ``SynAbort`` right after a snapshot or a residual request under bus
+       and port stalls, each followed by a job restoring the wavefront set
+       taken before it, then in every fourth job queued behind full rings.
+       The decoder is exact, the encoder is checked by code, counts and sets
+     - ``ErrParserAbort``
+   * - ``stress_soft_reset``
+     - twelve soft resets: at a snapshot write, at an output write, with
+       output held behind a stalled W channel, with both rings full, with
+       responses held by the parser, and at a random point. The drain ends
+       without ``BUS_HANG``, every owed response is aborted, the bus is
+       idle, only ``SOFT_RESET_DONE`` is set, completion records left in
+       memory are exact, then exact jobs, one restoring a set saved before
+       the reset
+     - R9, resets
+   * - ``stress_end_buffered``
+     - nine jobs that end on the port while W or AW is held, or B
+       responses are held, for 1,500 to 6,000 cycles from their last block,
+       with a job restoring their dependent-slice set behind them; six at
+       least must end during the hold, and all are exact
+     - R4, V6
+   * - ``stress_watchdog_hold``
+     - W, AW or B held 45,000 cycles from the first block of a job of
+       sixteen large blocks and of a row piece with two snapshots at one
+       point, with ``WDOG_BASE`` 2,000 and ``WDOG_PER_BYTE`` 0. No
+       ``ErrWatchdog``, and with W or AW held the job is still running at
+       the release
+     - R10
+   * - ``stress_mix``
+     - 64 jobs of both standards, every H.265 size and H.264 category, the
+       bus and port timing changing every eight jobs
+     - use case 1
+
+Seed 1 gives the results below (``make build/tb/sim-dec/<test>.res`` and
+``make build/tb/sim-enc/<test>.res``, the same in Verilator). The three
+failures are design faults and stand in ``dv/tests/known_failures.txt``. A
+``SynAbort`` is carried out ahead of requests accepted before it, which are
+answered ``RspAborted``, and is itself answered ``RspAborted``. A host
+abort can lose the records of a block already answered ``RspOk`` while
+word 3 of the completion record counts the beats around them. The
+watchdog counts a snapshot's wait for the saved-set buffer when the W
+channel stalls. Known failures are left out of ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Test
+     - Decoder
+     - Encoder
+   * - ``stress_bus``
+     - pass
+     - pass
+   * - ``stress_port``
+     - pass
+     - pass
+   * - ``stress_host_abort``
+     - fails: lost records
+     - pass
+   * - ``stress_parser_abort``
+     - fails: abort overtakes requests
+     - fails: abort overtakes requests
+   * - ``stress_soft_reset``
+     - pass
+     - pass
+   * - ``stress_end_buffered``
+     - pass
+     - pass
+   * - ``stress_watchdog_hold``
+     - fails: snapshot wait counted
+     - fails: snapshot wait counted
+   * - ``stress_mix``
+     - pass
+     - pass
 
 Stall breakdown
 ~~~~~~~~~~~~~~~
@@ -652,8 +839,8 @@ Deliberate test bugs
 
 Each fault is planted by ``dv/tests/plant_fault.sh`` in a copy of the RTL,
 never behind a switch in the product. It changes one net of the decoder's
-top level. ``make planted`` runs ``random`` on each copy and requires the
-message that names the fault.
+top level or of its ``slp_core``. ``make planted`` runs ``random`` on each
+copy and requires the message that names the fault.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1

@@ -32,14 +32,18 @@ rtl/arith/slp_arith_pair_dec.sv
 rtl/arith/slp_arith_bypass_dec.sv
 rtl/arith/slp_arith_dec.sv
 rtl/arith/slp_port_rob.sv
+rtl/arith/slp_port_check.sv
+rtl/arith/slp_port_snap.sv
 rtl/arith/slp_port_front.sv
 rtl/arith/slp_port_dec.sv
 rtl/avc/slp_avc_pkg.sv
 rtl/avc/slp_avc_cbf.sv
 rtl/avc/slp_avc_dec_req.sv
+rtl/avc/slp_avc_dec_desc.sv
 rtl/avc/slp_avc_dec.sv
 rtl/nbr/slp_nbr.sv
 rtl/hevc/slp_hevc_pkg.sv
+rtl/hevc/slp_hevc_dec_candidate.sv
 rtl/hevc/slp_hevc_dec_ctx.sv
 rtl/hevc/slp_hevc_dec_form.sv
 rtl/hevc/slp_hevc_dec_req.sv

@@ -31,6 +31,8 @@ rtl/arith/slp_arith_code_enc.sv
 rtl/arith/slp_arith_out_enc.sv
 rtl/arith/slp_arith_enc.sv
 rtl/arith/slp_port_rob.sv
+rtl/arith/slp_port_check.sv
+rtl/arith/slp_port_snap.sv
 rtl/arith/slp_port_front.sv
 rtl/arith/slp_port_enc.sv
 rtl/avc/slp_avc_pkg.sv
@@ -38,6 +40,7 @@ rtl/avc/slp_avc_cbf.sv
 rtl/avc/slp_avc_enc.sv
 rtl/nbr/slp_nbr.sv
 rtl/hevc/slp_hevc_pkg.sv
+rtl/hevc/slp_hevc_enc_read.sv
 rtl/hevc/slp_hevc_enc_prep.sv
 rtl/hevc/slp_hevc_enc_emit.sv
 rtl/hevc/slp_hevc_enc.sv

@@ -61,10 +61,10 @@ the results it was formed without.
 
 A result reaches the engine's context read in the cycle it arrives, because
 the request of that cycle depends on it. To keep that path short, the request
-side forms up to four candidate states from registers alone: the state with
-the changes that need no result (a decoded prefix, a last position, the end
-of a sub-block's remaining levels), and up to three states that a result can
-pick. The candidates are the phase after the prefix, the two outcomes of an
+side forms up to four candidate states from registers alone
+(``slp_hevc_dec_candidate``): the state with the changes that need no result
+(a decoded prefix, a last position, the end of a sub-block's remaining
+levels), and up to three states that a result can pick. The candidates are the phase after the prefix, the two outcomes of an
 alternative group, the end of the greater1 flags or of the sub-block, the
 greater2 flag skipped, and the three outcomes of a remaining-level group. A
 queued block starts in any candidate that leaves the walk idle, with the
@@ -264,6 +264,43 @@ last position down to sub-block 0. A listed sub-block is coded from its
 beats, an unlisted one with its coded_sub_block_flag of 0, and an unlisted
 sub-block 0 with sixteen significance flags of 0. Two unlisted sub-blocks
 other than sub-block 0 are taken in one step.
+
+The walk has three units in a row: the record reader, the preparation stage
+and the emit stage. The record reader (``slp_hevc_enc_read``) takes the
+residual requests in order, holds the next one while it reads a block, and
+forms one item per step. It reads a block in four states:
+
+.. list-table:: Record reader states
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Cycle
+   * - ``ReadIdle``
+     - the held residual request becomes the block's request
+   * - ``ReadHeader``
+     - the header beat is taken once the queue of sub-block counts has room.
+       The field checks and the number of set bits in each byte of the
+       bitmap are registered with ``sb_count`` and the bitmap.
+   * - ``ReadCheck``
+     - the eight byte counts are added and compared with ``sb_count``, the
+       header error is raised, and the bitmap is put into scan order with
+       its last listed sub-block. A good header's ``sb_count`` enters the
+       queue of sub-block counts.
+   * - ``ReadWalk``
+     - one item per step from the last listed sub-block down to sub-block 0.
+       A listed sub-block's first beat is held until its second beat
+       arrives, and the item is formed in the cycle the second beat is taken.
+
+The bitmap is counted in bytes that are registered before their sum,
+because the equivalence proof of the routed netlist does not end on a 64-bit
+count and compare in one cycle. The scan ordering needs the second cycle in
+any case, so the split adds no cycle to a block. A header error is raised in
+the cycle after the header beat is taken, before any item of its block is
+formed. The reader also holds the walk's halt: its own first error, an
+error of the preparation stage, or a beat with ``err`` stops every stage
+until ``abort_i`` or ``job_start_i``. The queue of sub-block counts holds
+four blocks and is answered in order with ``done_valid_o``.
 
 Items pass a preparation stage of two cycles (``slp_hevc_enc_prep``: scan
 order, ranks, flags, signs, remaining levels, last position and the record

@@ -78,24 +78,23 @@ module arith_wr_dec_props
 
   // auxiliary invariant: a held group writes its second context only if it differs
   always_ff @(posedge clk_i) begin
-    if (checking && u_dut.grp_valid_q) begin
+    if (checking && u_dut.group_valid_q) begin
       for (int v = 0; v < 2; v++) begin
-        if (u_dut.u_ctx.mode_q[v] == NextIndex) begin
+        if (u_dut.u_ctx.next_mode_q[v] == NextIndex) begin
           assert (u_dut.u_ctx.b_ctx_q[v] != u_dut.u_ctx.a_ctx_q);
         end
       end
     end
   end
 
-  // a second bin named by index on the first bin's context reaches the decode stage
-  logic same_index_q;
-
+  // a second bin on the first bin's own context comes as NextSame, never as NextIndex
   always_ff @(posedge clk_i) begin
-    same_index_q <= req_valid_i && req_ready && !abort_i && (req_i.kind == BinRegular) &&
-        (req_i.sel == SelNone) && (req_i.next[0][0] == NextIndex) &&
-        (req_i.ctx_b[0] == req_i.ctx_a[0]);
-    if (checking) begin
-      cover (same_index_q && ctx_wr[0].valid);
+    for (int s = 0; s < 2; s++) begin
+      for (int v = 0; v < 2; v++) begin
+        assume (!(req_valid_i && (req_i.kind == BinRegular) && (req_i.next[s][v] == NextIndex) &&
+                  (req_i.ctx_b[v] == req_i.ctx_a[s]) &&
+                  ((s == 0) || (req_i.sel == SelLast) || (req_i.sel == SelAny))));
+      end
     end
   end
 

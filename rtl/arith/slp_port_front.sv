@@ -25,6 +25,7 @@ module slp_port_front
     output logic job_end_o,
     output slp_err_ev_t err_o,
     output logic [15:0] blocks_o,
+    output logic block_o,
     output logic wait_o,
     output slp_unit_t unit_o,
     output logic unit_valid_o,
@@ -54,14 +55,15 @@ module slp_port_front
     input logic hevc_bin_req_valid_i,
     output logic hevc_bin_req_ready_o,
     input logic eng_idle_i,
+    input logic walk_idle_i,
     input logic mem_wait_i,
     input logic eng_window_i,
     input logic eng_init_i,
     output slp_stall_t stall_cause_o,
-    output slp_syn_req_t req_o,
+    output slp_syn_req_t in_req_o,
     output logic running_o,
     output logic kill_o,
-    output logic rem_valid_o,
+    output logic more_groups_o,
     output logic [4:0] group_count_o,
     input logic own_ok_i,
     input logic [BinReqW-1:0] own_req_i,
@@ -70,7 +72,7 @@ module slp_port_front
     input logic issue_done_i,
     input logic [15:0] issue_value_i,
     input logic hold_i,
-    input logic bad_value_i,
+    input logic bad_term_i,
     input logic settled_i,
     input logic save_first_i,
     input logic save_start_i,
@@ -79,13 +81,13 @@ module slp_port_front
     input logic walk_ok_i,
     output logic walk_accept_o,
     output logic [RobW-1:0] rob_wr_o,
-    input logic upd_valid_i,
-    input logic [RobW-1:0] upd_idx_i,
-    input logic upd_done_i,
-    input slp_rsp_status_e upd_status_i,
-    input logic [15:0] upd_value_i,
-    output slp_syn_op_e upd_op_o,
-    output logic [15:0] upd_value_o,
+    input logic update_valid_i,
+    input logic [RobW-1:0] update_idx_i,
+    input logic update_done_i,
+    input slp_rsp_status_e update_status_i,
+    input logic [15:0] update_value_i,
+    output slp_syn_op_e update_op_o,
+    output logic [15:0] update_value_o,
     input logic end_valid_i,
     input logic [RobW-1:0] end_idx_i,
     input logic finish_i,
@@ -96,12 +98,6 @@ module slp_port_front
 
   localparam int unsigned InDepth = 2;
   localparam int unsigned ResidDepth = 4;
-
-  typedef enum logic [1:0] {
-    SnapNone,
-    SnapOffer,
-    SnapCopy
-  } snap_phase_e;
 
   typedef enum logic [2:0] {
     JobIdle,
@@ -171,28 +167,26 @@ module slp_port_front
   slp_err_ev_t err_d;
   logic [RobW-1:0] end_idx_q;
   logic [15:0] blocks_q;
+  logic block_q;
+  logic block_count;
+  logic parser_abort;
 
-  // snapshot copy: offered to the context store, then held until its last beat is sent
-  snap_phase_e snap_phase_q;
-  slp_snap_e snap_kind_q;
-  logic [RobW-1:0] snap_idx_q;
-  logic snap_owed_q;
-  logic snap_end_q;
-  logic snap_first_q;
-  logic end_saved_q;
+  // snapshot copy
   logic snap_idle;
   logic snap_start;
   logic snap_start_owed;
   logic snap_start_first;
   slp_snap_e snap_start_kind;
-  logic snap_done;
+  logic snap_owed_done;
   logic save_done;
+  logic [RobW-1:0] snap_idx;
+  logic end_saved;
 
   // later bypass groups of a request already taken from the input
-  logic rem_valid_q;
-  logic rem_valid_d;
-  logic [4:0] rem_count_q;
-  logic [4:0] rem_count_d;
+  logic more_groups_q;
+  logic more_groups_d;
+  logic [4:0] bins_left_q;
+  logic [4:0] bins_left_d;
   logic [4:0] group_take;
   logic [ResidDepth:0] resid_open_q;
 
@@ -201,7 +195,7 @@ module slp_port_front
   rob_push_t rob_push_entry;
   logic rob_free;
   logic rob_empty;
-  logic [RobW-1:0] rob_wr;
+  logic [RobW-1:0] rob_wr_idx;
   logic job_finish;
 
   // control
@@ -231,43 +225,28 @@ module slp_port_front
   assign is_hevc = (job_cfg_i.standard == StdHevc);
   assign running = (state_q == JobRunning);
 
-  // abort, own error or drain ends every owed response of the job
+  // abort, own error or drain ends every owed response of the job. A SynAbort is taken only
+  // when nothing is owed and must keep its RspOk, so it does not kill.
   assign kill = drain_i ||
       (abort_i && (state_q == JobRunning || state_q == JobEnding ||
                    (state_q == JobFailed && !abort_seen_q))) ||
-      (err_d.valid && state_q == JobRunning);
+      (err_d.valid && !parser_abort && state_q == JobRunning);
 
   // request checks
-  always_comb begin
-    req_bad = 1'b0;
-    if (in_req.op > SynAbort) begin
-      req_bad = 1'b1;
-    end else if (in_req.op == SynResidual) begin
-      if (is_hevc) begin
-        req_bad = (in_req.resid.log2_size < 3'd2) || (in_req.resid.log2_size > 3'd5) ||
-            (in_req.resid.c_idx == 2'd3) || (in_req.resid.scan_idx == 2'd3);
-      end else begin
-        req_bad = (in_req.resid.cat > 3'd4) || !unit_seen_q;
-        if (in_req.resid.cat >= 3'd3) begin
-          req_bad = req_bad || (in_req.resid.c_idx == 2'd0) || (in_req.resid.c_idx == 2'd3);
-        end
-        if (in_req.resid.cat == 3'd4) begin
-          req_bad = req_bad || (in_req.resid.blk_idx > 4'd3);
-        end
-      end
-    end else if (in_req.op == SynBypass) begin
-      req_bad = (in_req.count == 5'd0) || (in_req.count > 5'd16);
-    end else if (in_req.op == SynRaw) begin
-      req_bad = (in_req.count > 5'd16);
-    end else if (in_req.op == SynTerminate) begin
-      req_bad = !(in_req.term inside {TermEndOfSlice, TermPcm, TermMustEnd});
-    end
-  end
+  slp_port_check u_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (in_valid),
+      .req_i      (in_req),
+      .hevc_i     (is_hevc),
+      .unit_seen_i(unit_seen_q),
+      .bad_o      (req_bad),
+      .bin_o      (bin_op),
+      .bin_total_o(bin_total)
+  );
 
-  assign bin_op = in_req.op inside {SynRegular, SynBypass, SynTerminate, SynRaw};
-  assign bin_total = (in_req.op == SynBypass) ? in_req.count : 5'd1;
-  assign group_count = rem_valid_q ? rem_count_q : bin_total;
-  assign group_take = (group_count > 5'd4) ? 5'd4 : group_count;
+  assign group_count = more_groups_q ? bins_left_q : bin_total;
+  assign group_take  = (group_count > 5'd4) ? 5'd4 : group_count;
 
   // issue stage
   always_comb begin
@@ -278,14 +257,15 @@ module slp_port_front
     snap_start_first = 1'b0;
     snap_start_kind = in_req.snap;
     err_d = '0;
+    parser_abort = 1'b0;
     in_pop = 1'b0;
     rob_push = 1'b0;
     rob_push_entry = '0;
     rob_push_entry.op = in_req.op;
     rob_push_entry.done = 1'b1;
     rob_push_entry.status = RspAborted;
-    rem_valid_d = rem_valid_q;
-    rem_count_d = rem_count_q;
+    more_groups_d = more_groups_q;
+    bins_left_d = bins_left_q;
     own_issue = 1'b0;
     own_new = 1'b0;
     done_idx_push = 1'b0;
@@ -304,17 +284,17 @@ module slp_port_front
         rob_push_entry.status = drain_i ? RspAborted : RspOk;
       end
     end else if (drain_i) begin
-      rem_valid_d = 1'b0;
+      more_groups_d = 1'b0;
       if (in_valid && rob_free) begin
         in_pop   = 1'b1;
         rob_push = 1'b1;
       end
-    end else if (rem_valid_q) begin
+    end else if (more_groups_q) begin
       // later bypass groups of the request in flight
       own_issue = running && own_ok_i && snap_idle;
       if (own_issue && bin_req_ready_i) begin
-        rem_count_d = rem_count_q - group_take;
-        rem_valid_d = (rem_count_q > 5'd4);
+        bins_left_d   = bins_left_q - group_take;
+        more_groups_d = (bins_left_q > 5'd4);
       end
     end else if (in_valid) begin
       unique case (state_q)
@@ -341,9 +321,14 @@ module slp_port_front
             // a begin inside a running job fails that job, then starts as usual
             err_d = '{valid: 1'b1, code: ErrRequest};
           end else if (in_req.op == SynAbort) begin
-            if (rob_free) begin
+            // every earlier request is answered, its records have left the walk and the
+            // engine has read its initial bits first, because the abort flushes the walk's
+            // record queue and the error position counts the bits read
+            if (rob_empty && walk_idle_i && !eng_init_i) begin
               in_pop = 1'b1;
               rob_push = 1'b1;
+              rob_push_entry.status = RspOk;
+              parser_abort = 1'b1;
               err_d = '{valid: 1'b1, code: ErrParserAbort};
             end
           end else if (req_bad) begin
@@ -353,13 +338,13 @@ module slp_port_front
               rob_push = 1'b1;
               err_d = '{valid: 1'b1, code: ErrRequest};
             end
-          end else if (bad_value_i) begin
+          end else if (bad_term_i) begin
             if (rob_free && resid_open_q == '0) begin
               in_pop = 1'b1;
               rob_push = 1'b1;
               err_d = '{valid: 1'b1, code: ErrTermValue};
             end
-          end else if (save_first_i && !end_saved_q) begin
+          end else if (save_first_i && !end_saved) begin
             // the dependent-slice set is saved before the terminate bin that ends the job
             if (rob_free && resid_open_q == '0 && settled_i) begin
               if (job_cfg_i.save_en[SnapDep]) begin
@@ -381,8 +366,8 @@ module slp_port_front
               rob_push_entry.done = issue_done_i;
               rob_push_entry.status = RspOk;
               rob_push_entry.value = issue_value_i;
-              rem_valid_d = (bin_total > 5'd4);
-              rem_count_d = bin_total - 5'd4;
+              more_groups_d = (bin_total > 5'd4);
+              bins_left_d = bin_total - 5'd4;
             end
           end else if (in_req.op == SynUnit) begin
             if (is_hevc) begin
@@ -464,16 +449,16 @@ module slp_port_front
       .push_value_i    (rob_push_entry.value),
       .free_o          (rob_free),
       .empty_o         (rob_empty),
-      .wr_idx_o        (rob_wr),
-      .upd_valid_i     (upd_valid_i),
-      .upd_idx_i       (upd_idx_i),
-      .upd_done_i      (upd_done_i),
-      .upd_status_i    (upd_status_i),
-      .upd_value_i     (upd_value_i),
-      .upd_op_o        (upd_op_o),
-      .upd_value_o     (upd_value_o),
-      .snap_done_i     (snap_done && snap_owed_q),
-      .snap_idx_i      (snap_idx_q),
+      .wr_idx_o        (rob_wr_idx),
+      .update_valid_i  (update_valid_i),
+      .update_idx_i    (update_idx_i),
+      .update_done_i   (update_done_i),
+      .update_status_i (update_status_i),
+      .update_value_i  (update_value_i),
+      .update_op_o     (update_op_o),
+      .update_value_o  (update_value_o),
+      .snap_done_i     (snap_owed_done),
+      .snap_idx_i      (snap_idx),
       .block_push_i    (done_idx_push),
       .block_done_i    (walk_done && running),
       .block_cbf_i     (walk_done_cbf),
@@ -527,8 +512,12 @@ module slp_port_front
     end
   end
 
-  assign avc_bin_req_ready_o  = walk_grant && !is_hevc && bin_req_ready_i;
+  assign avc_bin_req_ready_o = walk_grant && !is_hevc && bin_req_ready_i;
   assign hevc_bin_req_ready_o = walk_grant && is_hevc && bin_req_ready_i;
+
+  // a residual request that fails its checks counts as a block
+  assign block_count = resid_pop ||
+      (err_d.valid && err_d.code == ErrRequest && in_req.op == SynResidual);
 
   // state registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -541,18 +530,19 @@ module slp_port_front
       err_q <= '0;
       end_idx_q <= '0;
       blocks_q <= '0;
-      rem_valid_q <= 1'b0;
-      rem_count_q <= '0;
+      block_q <= 1'b0;
+      more_groups_q <= 1'b0;
+      bins_left_q <= '0;
       resid_open_q <= '0;
     end else begin
       begin_q <= begin_d;
       err_q <= fail_i.valid ? fail_i : err_d;
       job_end_q <= job_end_d;
-      rem_valid_q <= rem_valid_d && !kill;
-      rem_count_q <= rem_count_d;
+      more_groups_q <= more_groups_d && !kill;
+      bins_left_q <= bins_left_d;
       state_q <= state_d;
       if (save_done) begin
-        end_idx_q <= snap_idx_q;
+        end_idx_q <= snap_idx;
       end else if (end_valid_i) begin
         end_idx_q <= end_idx_i;
       end
@@ -568,6 +558,7 @@ module slp_port_front
         abort_seen_q <= 1'b0;
       end
 
+      block_q <= block_count && !job_start_i;
       if (job_start_i) begin
         resid_open_q <= '0;
         blocks_q <= '0;
@@ -579,7 +570,7 @@ module slp_port_front
           resid_open_q <= resid_open_q + (ResidDepth + 1)'(resid_push) -
               (ResidDepth + 1)'(walk_done && resid_open_q != '0 && running);
         end
-        if (resid_pop || (err_d.valid && err_d.code == ErrRequest && in_req.op == SynResidual)) begin
+        if (block_count && (blocks_q != '1)) begin
           blocks_q <= blocks_q + 16'd1;
         end
         if (unit_valid_o && unit_ready_i) begin
@@ -590,63 +581,32 @@ module slp_port_front
   end
 
   // snapshot copy
-  assign snap_idle = (snap_phase_q == SnapNone);
-  assign snap_done = (snap_phase_q == SnapCopy) && !snap_busy_i && !kill;
-  assign save_done = snap_done && snap_end_q && running;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snap_phase_q <= SnapNone;
-      snap_kind_q  <= SnapWpp;
-      snap_idx_q   <= '0;
-      snap_owed_q  <= 1'b0;
-      snap_end_q   <= 1'b0;
-      snap_first_q <= 1'b0;
-      end_saved_q  <= 1'b0;
-    end else begin
-      unique case (snap_phase_q)
-        SnapNone: begin
-          if (snap_start || save_start_i) begin
-            snap_phase_q <= SnapOffer;
-            snap_kind_q  <= save_start_i ? SnapDep : snap_start_kind;
-            snap_idx_q   <= save_start_i ? save_idx_i : rob_wr;
-            snap_owed_q  <= snap_start_owed;
-            snap_end_q   <= save_start_i;
-            snap_first_q <= snap_start_first;
-          end
-        end
-        SnapOffer: begin
-          // an offer not yet taken is withdrawn on abort or drain
-          if (kill) begin
-            snap_phase_q <= SnapNone;
-          end else if (snap_ready_i) begin
-            snap_phase_q <= SnapCopy;
-          end
-        end
-        default: begin
-          // a copy that has started always completes
-          if (!snap_busy_i) begin
-            snap_phase_q <= SnapNone;
-          end
-        end
-      endcase
-      if (kill) begin
-        snap_owed_q  <= 1'b0;
-        snap_end_q   <= 1'b0;
-        snap_first_q <= 1'b0;
-      end
-
-      if (snap_done && snap_first_q) begin
-        end_saved_q <= 1'b1;
-      end
-      if (own_new || kill || job_start_i) begin
-        end_saved_q <= 1'b0;
-      end
-    end
-  end
-
-  assign snap_valid_o = (snap_phase_q == SnapOffer);
-  assign snap_kind_o  = snap_kind_q;
+  slp_port_snap #(
+      .RobW(RobW)
+  ) u_snap (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .job_start_i  (job_start_i),
+      .running_i    (running),
+      .kill_i       (kill),
+      .own_new_i    (own_new),
+      .start_i      (snap_start),
+      .start_kind_i (snap_start_kind),
+      .start_owed_i (snap_start_owed),
+      .start_first_i(snap_start_first),
+      .start_idx_i  (rob_wr_idx),
+      .save_start_i (save_start_i),
+      .save_idx_i   (save_idx_i),
+      .snap_valid_o (snap_valid_o),
+      .snap_kind_o  (snap_kind_o),
+      .snap_ready_i (snap_ready_i),
+      .snap_busy_i  (snap_busy_i),
+      .idle_o       (snap_idle),
+      .owed_done_o  (snap_owed_done),
+      .save_done_o  (save_done),
+      .idx_o        (snap_idx),
+      .end_saved_o  (end_saved)
+  );
 
   // stall cause of the cycle, first match wins
   always_comb begin
@@ -675,25 +635,35 @@ module slp_port_front
   assign save_done_o = save_done;
   assign err_o = err_q;
   assign blocks_o = blocks_q;
-  assign req_o = in_req;
+  assign block_o = block_q;
+  assign in_req_o = in_req;
   assign running_o = running;
   assign kill_o = kill;
-  assign rem_valid_o = rem_valid_q;
+  assign more_groups_o = more_groups_q;
   assign group_count_o = group_count;
   assign own_issue_o = own_issue;
   assign own_new_o = own_new;
   assign walk_accept_o = walk_grant && bin_req_ready_i && walk_valid;
-  assign rob_wr_o = rob_wr;
+  assign rob_wr_o = rob_wr_idx;
 
-  assign idle_o = !in_valid && !rem_valid_q && rob_empty && !syn_rsp_valid_o &&
+  assign idle_o = !in_valid && !more_groups_q && rob_empty && !syn_rsp_valid_o &&
       (state_q != JobStarting) && snap_idle;
-  assign wait_o = running &&
-      ((syn_rsp_valid_o && !syn_rsp_ready_i) || (!in_valid && !rem_valid_q && rob_empty));
+  assign wait_o = (resid_open_q == '0) || (syn_rsp_valid_o && !syn_rsp_ready_i);
 
   // checks
   `SLP_ASSERT(
       bin_req_hold,
       bin_req_valid_o && !bin_req_ready_i && running |=> bin_req_valid_o || abort_i || drain_i || !running)
+  `SLP_ASSUME(syn_req_hold, syn_req_valid_i && !syn_req_ready_o |=> syn_req_valid_i)
+  `SLP_ASSUME(syn_req_stable, syn_req_valid_i && !syn_req_ready_o |=> $stable(syn_req_i))
+  `SLP_ASSERT(avc_resid_hold,
+              avc_resid_valid_o && !avc_resid_ready_i && !kill |=> avc_resid_valid_o || !running)
+  `SLP_ASSERT(hevc_resid_hold,
+              hevc_resid_valid_o && !hevc_resid_ready_i && !kill |=> hevc_resid_valid_o || !running)
+  `SLP_ASSERT(resid_stable, resid_valid && running && !resid_ready |=> $stable(resid_o)
+                            || !resid_valid)
+  `SLP_ASSERT(unit_hold, unit_valid_o && !unit_ready_i && !kill |=> unit_valid_o || !running)
+  `SLP_ASSERT(unit_stable, unit_valid_o && !unit_ready_i |=> $stable(unit_o) || !unit_valid_o)
   `SLP_ASSERT(own_walk_exclusive, !(own_issue && (resid_open_q != '0)))
   `SLP_ASSERT(start_after_begin, job_start_i && !drain_i |-> state_q == JobStarting)
   `SLP_ASSERT(no_request_in_drain, drain_i |-> !syn_req_ready_o)
@@ -701,8 +671,6 @@ module slp_port_front
   `SLP_ASSERT(snap_hold, snap_valid_o && !snap_ready_i |=> snap_valid_o || abort_i || drain_i)
   `SLP_ASSERT(snap_kind_stable, snap_valid_o && !snap_ready_i |=> $stable(snap_kind_o)
                                 || !snap_valid_o)
-  `SLP_ASSERT(snap_one_at_a_time, !(snap_start && save_start_i))
-  `SLP_ASSERT(save_after_terminate, save_start_i |-> snap_idle && running)
   `SLP_ASSERT(no_issue_while_snap, !snap_idle |-> !own_issue && !walk_accept_o)
   `SLP_ASSERT(stall_one_cause, job_active_i ? $onehot(stall_cause_o) : (stall_cause_o == '0))
   `SLP_ASSERT_KNOWN(bin_valid_known, bin_req_valid_o)

@@ -475,6 +475,15 @@ package slp_pkg;
   localparam int unsigned ErrSrcAvc = 4;
   localparam int unsigned ErrSrcHevc = 5;
 
+  // idle flags of the engine units
+  typedef struct packed {
+    logic bits;
+    logic arith;
+    logic port;
+    logic avc;
+    logic hevc;
+  } slp_unit_idle_t;
+
   // H.264 context offsets (ctxIdxOffset of the standard)
   localparam int unsigned AvcCbfOffset = 85;
   localparam int unsigned AvcSigFrameOffset = 105;
@@ -579,9 +588,14 @@ package slp_pkg;
   // error response charged to the slot of its transaction
   typedef struct packed {
     logic valid;
-    logic write;
     logic [1:0] stream;
     logic [SlotW-1:0] slot;
   } slp_bus_err_t;
+
+  // one read and one write error report per cycle
+  typedef struct packed {
+    slp_bus_err_t rd;
+    slp_bus_err_t wr;
+  } slp_bus_errs_t;
 
 endpackage

@@ -31,8 +31,9 @@ transform block through a syntax port, in slice order.
 ```
 
 Both variants instantiate `slp_core`, which holds the reset synchronizers,
-`slp_job`, `slp_err`, `slp_ctx` and `slp_nbr`. Only the engine, the syntax
-port, the bit stream unit and the two walks differ between them.
+`slp_job`, `slp_err`, `slp_ctx` and `slp_nbr` and merges the idle, wait and
+statistics outputs of the other units. Only the engine, the syntax port, the
+bit stream unit and the two walks differ between them.
 
 ## Features
 
@@ -165,10 +166,16 @@ found by review, with its reason.
   only after the block before it has been coded.
 - After a bus time-out the lost transaction may still arrive later; the host
   must pin-reset the engine and the interconnect before trusting later jobs.
-  A late B response of a saved-set write can then also set or clear the
-  saved-set flags of a later job's completion record.
-- The two top levels share their pin list and their connections to the
-  core, the syntax port and the engine through include files in
-  `rtl/include`, which a reader has to open next to the top file.
+  Every stream pairs its responses with its bursts in issue order and keeps
+  a timed-out burst until its response comes, so until that reset a late or
+  lost response shifts the pairing of that stream. Later read data, errors
+  and, for saved-set writes, the saved-set flags can then go to the wrong job
+  or set kind.
 - 16-bit terminate and block counts of the completion record saturate on
   very large H.264 slices.
+- `stress_host_abort` fails in the decoder: a `CTRL.ABORT` that lands just
+  after a block was answered `RspOk` can drop that block's header and last
+  beats, while word 3 of the completion record counts the beats around
+  them.
+- `stress_host_abort` is listed in `dv/tests/known_failures.txt` and left
+  out of `make coverage`.

@@ -78,7 +78,7 @@ when eqy passes, together with the date and a digest of the table row, the
 proof folder and the listed sources. ``make mutants`` reports a survivor as
 equivalent only when the recorded digest equals that of the current files,
 so a proof that failed, was stopped or predates a change of its RTL does not
-count. The proofs are long (M16 had not ended after 18 minutes) and run
+count. The proofs are long (M16 had no answer after 130 minutes) and run
 outside ``make ci``.
 
 A survivor that can be neither killed nor proved is waived in
@@ -255,14 +255,14 @@ reset, and eqy found the partition of ``bin_req_valid_o`` unequal (an earlier
 run also reported 48 bits of ``desc_q``). Those ports are now left unmatched
 too.
 
-M16 stays waived until the reworked proof is recorded as passing. The proof
-was last run at length on 2026-12-20, with two jobs. After 18 minutes it had
-proved 449 of its 2,519 partitions, among them ``bin_req_valid_o``, and found
-none unequal, when the proof tool crashed because the disk had filled up. Its
-work folder takes about 1.7 GB. That run read the RTL from before the
-candidate states moved into ``slp_hevc_dec_candidate`` and the walk's signals
-were renamed. On the current RTL the proof was only started, to check that it
-reads its sources and reaches its 2,517 partitions, and then stopped.
+M16 stays waived. The proof ran on the release RTL (``make mutants-equiv``,
+three jobs, beside the layouts and other work) for 130 minutes and was then
+stopped without an answer. By then it had proved 456 of its 2,517
+partitions and found none unequal. The partitions left are those whose logic
+reaches the unmatched loop of the walk, which each take the whole loop into
+a property-directed proof, and three of them had run for over an hour each.
+An earlier run on the RTL before the split and the renames ended the same
+way after 18 minutes, at 449 partitions.
 
 Removed rows and later draws
 ----------------------------

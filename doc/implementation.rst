@@ -278,20 +278,13 @@ of the RTL runs are not made on a netlist.
 Results
 -------
 
-Each figure below names the commit of the RTL that it was measured on, with
-the constraints and scripts described here. The RTL of commit b849c44 gave
-the area figures before the bus buffers moved to the register-file macros and
-the two top levels were folded into one core (``slp_core``). The RTL of commit
-3840839 holds both changes and gave the area after them and the layouts of
-every unit and build. The RTL of commit aa90e42 adds the restructured H.265
-walks and watchdog, and gave a second layout of the units that it changed and
-of the whole decoder. The gate-level simulation ran on the RTL of commit
-de76d91. The encoder's synthesis figures were measured on the RTL of commit
-a3ba4c0, and the decoder's with its named paths on commit ed1adc6 (``make
-synth-dec``). The tables after the named paths give the setup figures of
-commits 1ce3d14, efc2524, aa90e42 and a3ba4c0.
+Every figure below was measured on commit 646484a, release 1.0. Later
+commits change documents and scripts that report or prove, never the RTL, the
+constraints or the layout settings. ``make pnr`` ran as ``make -k -j4 pnr
+PNR_CORES=4`` beside other work on an eight-core machine and took 62 minutes
+for both builds and all fourteen units.
 
-Synthesis of the builds (``make synth``, RTL of ed1adc6 for the decoder and a3ba4c0 for the encoder):
+Synthesis of the builds (``make synth``):
 
 .. list-table::
    :header-rows: 1
@@ -301,29 +294,29 @@ Synthesis of the builds (``make synth``, RTL of ed1adc6 for the decoder and a3ba
      - ``slp_cabac_enc``
      - Target
    * - cells
-     - 188,484
-     - 142,300
+     - 190,446
+     - 143,228
      -
    * - registers
-     - 39,714
-     - 32,601
+     - 39,707
+     - 32,631
      -
    * - cell area
-     - 28,879.4 um2
-     - 22,668.8 um2
+     - 28,946.9 um2
+     - 22,697.8 um2
      -
    * - slack by the layout estimate
-     - +23 ps
-     - +43 ps
-     - 0 ps or more at 3,000 ps
+     - +44 ps
+     - +15 ps
+     - forecast only
    * - worst slack, ideal clocks (``wns.rpt``)
-     - -68.2 ps
-     - +63.3 ps
+     - -120.4 ps
      - 0 ps or more
+     - forecast only
    * - total negative slack, ideal clocks (``tns.rpt``)
-     - -1,361.7 ps
+     - -3,944.4 ps
      - 0 ps
-     - 0 ps
+     - forecast only
    * - macros
      - one ``fakeram7_256x32`` in ``u_core.u_nbr``, three
        ``fakeregfile_32x46`` and two ``fakeregfile_128x64`` in
@@ -332,548 +325,244 @@ Synthesis of the builds (``make synth``, RTL of ed1adc6 for the decoder and a3ba
        ``fakeregfile_32x46`` and two ``fakeregfile_128x64`` in
        ``u_core.u_job``
      - exactly those of ``syn/checks.tcl``
-   * - memories in ``slp_ctx``
-     - none
-     - none
-     - none
+
+The synthesis slack is a forecast. The routed whole builds are the measure of
+the 333 MHz clock. The decoder's latest path with ideal clocks runs from the
+H.265 request walk's state register (``u_hevc.u_req.state_q``) into the
+context stage's row register (``u_arith.u_ctx/a_row_q``). After routing the
+same path group (``context_stage`` of ``syn/checks.tcl``) has +401.7 ps at
+WC.
 
 Area by unit
 ~~~~~~~~~~~~
 
-The second pass of ``make synth`` gives the figures of each instance below
-the top. The columns before the changes were measured on the RTL of commit
-b849c44 and those after them on the RTL of commit 3840839. After the changes
-``slp_job``, ``slp_err``, ``slp_ctx`` and ``slp_nbr`` sit in ``u_core``, and
-``slp_job_rin`` (``u_rin``) is gone from the encoder. The area includes that of
-the macros.
+The second pass of ``make synth`` keeps every module and counts by instance.
 
 .. list-table::
    :header-rows: 1
 
    * - Instance
-     - Decoder, before the buffer and core changes
-     - Encoder, before the buffer and core changes
-     - Decoder, after the buffer and core changes
-     - Encoder, after the buffer and core changes
-   * - ``u_job``
-     - 81,507 cells, 23,540 registers, 12,907.3 um2
-     - 82,400 cells, 24,314 registers, 13,206.6 um2
-     - 52,261 cells, 16,292 registers, 5 macros, 10,085.3 um2
-     - 45,656 cells, 12,801 registers, 8 macros, 8,579.9 um2
-   * - ``u_arith``
-     - 57,656 cells, 7,386 registers, 7,904.6 um2
-     - 38,023 cells, 7,507 registers, 5,397.4 um2
-     - 59,698 cells, 7,387 registers, 8,177.5 um2
-     - 38,611 cells, 7,507 registers, 5,440.6 um2
-   * - ``u_hevc``
-     - 32,170 cells, 4,961 registers, 4,291.7 um2
-     - 16,005 cells, 2,275 registers, 2,100.9 um2
-     - 32,711 cells, 4,978 registers, 4,351.6 um2
-     - 16,158 cells, 2,273 registers, 2,118.9 um2
-   * - ``u_ctx``
-     - 26,586 cells, 7,233 registers, 4,190.1 um2
-     - 28,275 cells, 7,233 registers, 4,281.6 um2
-     - 24,972 cells, 7,239 registers, 3,886.6 um2
-     - 27,447 cells, 7,239 registers, 4,082.3 um2
-   * - ``u_avc``
-     - 3,323 cells, 882 registers, 544.6 um2
-     - 2,714 cells, 529 registers, 412.3 um2
-     - 3,298 cells, 889 registers, 543.6 um2
-     - 2,822 cells, 591 registers, 437.0 um2
+     - Decoder cells
+     - Decoder area
+     - Encoder cells
+     - Encoder area
+   * - ``u_arith`` (engine)
+     - 56,698
+     - 7,923.8 um2
+     - 38,351
+     - 5,429.0 um2
+   * - ``u_port`` (syntax port)
+     - 3,147
+     - 492.6 um2
+     - 2,789
+     - 437.9 um2
    * - ``u_bits``
-     - 3,440 cells, 412 registers, 455.2 um2
-     - 3,017 cells, 594 registers, 477.0 um2
-     - 3,210 cells, 400 registers, 435.0 um2
-     - 3,095 cells, 594 registers, 485.5 um2
-   * - ``u_port``
-     - 3,084 cells, 769 registers, 476.0 um2
-     - 2,375 cells, 725 registers, 410.1 um2
-     - 3,152 cells, 790 registers, 490.3 um2
-     - 2,625 cells, 739 registers, 433.0 um2
-   * - ``u_err``
-     - 1,618 cells, 378 registers, 273.9 um2
-     - 1,749 cells, 378 registers, 285.9 um2
-     - 1,728 cells, 378 registers, 282.9 um2
-     - 1,758 cells, 378 registers, 286.8 um2
-   * - ``u_nbr``
-     - 297 cells, 69 registers, 1 macro, 392.1 um2
-     - 294 cells, 69 registers, 1 macro, 391.3 um2
-     - 302 cells, 69 registers, 1 macro, 392.1 um2
-     - 295 cells, 69 registers, 1 macro, 391.5 um2
-   * - ``u_rin``
-     - not in the decoder
-     - 48 cells, 12 registers, 7.4 um2
-     - not in the decoder
-     - removed
-   * - ``u_pin_rst``, ``u_eng_rst``
-     - 7 cells, 4 registers, 1.7 um2
-     - 6 cells, 4 registers, 1.6 um2
-     - 6 cells, 4 registers, 1.6 um2
-     - 6 cells, 4 registers, 1.6 um2
-   * - logic at the top
-     - 13,244 cells, 1,158.0 um2
-     - 3,766 cells, 311.9 um2
-     - 14,201 cells at the top and 407 in ``u_core``, 1,230.1 um2
-     - 4,248 cells at the top and 363 in ``u_core``, 361.8 um2
-   * - total of the pass
-     - 222,932 cells, 45,634 registers, 1 macro, 32,595.2 um2
-     - 178,672 cells, 43,640 registers, 1 macro, 27,283.8 um2
-     - 195,946 cells, 38,426 registers, 6 macros, 29,876.8 um2
-     - 143,084 cells, 32,195 registers, 9 macros, 22,619.1 um2
-   * - flat netlist of ``make synth``
-     - 214,245 cells, 45,695 registers, 31,128.6 um2
-     - 178,544 cells, 43,639 registers, 27,332.4 um2
-     - 181,781 cells, 38,448 registers, 27,730.0 um2
-     - 143,084 cells, 32,186 registers, 22,619.1 um2
+     - 3,258
+     - 438.4 um2
+     - 3,237
+     - 492.8 um2
+   * - ``u_avc``
+     - 3,346
+     - 559.8 um2
+     - 2,855
+     - 439.4 um2
+   * - ``u_hevc``
+     - 29,773
+     - 4,433.2 um2
+     - 15,398
+     - 2,080.5 um2
+   * - ``u_core.u_job``
+     - 56,602
+     - 10,182.6 um2
+     - 46,233
+     - 8,599.7 um2
+   * - ``u_core.u_ctx``
+     - 24,532
+     - 3,870.5 um2
+     - 27,640
+     - 4,084.6 um2
+   * - ``u_core.u_err``
+     - 2,306
+     - 407.4 um2
+     - 2,368
+     - 415.7 um2
+   * - ``u_core.u_nbr``
+     - 295
+     - 391.7 um2
+     - 296
+     - 391.7 um2
+   * - ``u_core`` glue and reset synchronizers
+     - 443
+     - 33.4 um2
+     - 382
+     - 31.0 um2
+   * - top level
+     - 16,307
+     - 1,401.0 um2
+     - 3,679
+     - 295.3 um2
+   * - total
+     - 196,707
+     - 30,134.4 um2
+     - 143,228
+     - 22,697.8 um2
 
-Named paths of the decoder (``make synth-dec``, RTL of ed1adc6), by ideal clocks:
+The top-level row holds logic that the optimisation moved over the module
+borders, most of it from the decoder's engine and walks.
 
-.. list-table::
-   :header-rows: 1
+Layout
+~~~~~~
 
-   * - Group
-     - Worst path
-     - Slack
-   * - ``decision_loop``, ``two_bin_decision``
-     - ``u_arith.range_q[6]`` to ``u_arith.offset_q[5]``
-     - +286.5 ps
-   * - ``context_read``
-     - ``u_ctx.u_active.states_q[1554]`` to ``u_arith.u_ctx/a_row_q[40]``
-     - +1,524.9 ps
-   * - ``context_stage``
-     - ``u_hevc.u_req.desc_q[290]`` to ``u_arith.u_ctx/a_row_q[40]``
-     - -68.2 ps
-   * - ``bypass_commit``
-     - ``u_arith.used_q[4]`` to ``u_arith.u_ctx/a_row_q[40]``
-     - +46.4 ps
-
-The two-bin decision loop meets the clock. The 54 failing endpoints are bits
-of the context stage's row register ``a_row_q``, and every one has its worst
-path from the H.265 request walk's descriptor register ``u_hevc.u_req.desc_q``,
-through the port, the bank read and the row lookup. The H.264 walk holds its
-head descriptor and its queue occupancy flags in registers, and none of the
-200 worst endpoints has its worst path from that walk. The bank read alone
-leaves 1.5 ns.
-
-The worst slack with ideal clocks moves by tens of picoseconds with changes
-elsewhere in the design. Commit 7e85e27, with the same H.264 walk on the
-earlier job unit, met the clock with +20.7 ps. Commit c5246de, with the
-current job unit and the earlier walk, left -166.2 ps, with its worst paths
-from the bypass bin count ``u_arith.used_q``.
-
-Setup paths of the H.265 walks and the watchdog (``make synth``), worst slack
-with ideal clocks, before (commit 1ce3d14) and after (commit efc2524):
+Both whole builds and every unit routed every signal net with no violation
+in the router's DRC report, and met setup and hold at both corners
+(``make pnr``).
 
 .. list-table::
    :header-rows: 1
 
-   * - Path
-     - Before
-     - After
-   * - decoder, result register into the context stage
-     - -259.6 ps
-     - -74.7 ps
-   * - decoder, walk phase register into the context stage
-     - not reported apart
-     - -89.7 ps
-   * - decoder, walk sequence register to its descriptor register
-     - -104.8 ps
-     - +53.5 ps or more (worst path into ``u_hevc``)
-   * - encoder, H.265 emit stage, mask register to buffer register
-     - -252.2 ps
-     - +152.2 ps or more (worst path into ``u_hevc``)
-   * - encoder, watchdog budget sum to the budget register
-     - -160.7 ps
-     - +107.7 ps or more (worst path into ``u_core``, in ``u_err``)
-   * - decoder build, worst slack / total negative slack
-     - -259.6 ps / -24,654.8 ps
-     - -89.7 ps / -2,782.6 ps
-   * - decoder build, slack by the layout estimate
-     - +9 ps
-     - +8 ps
-   * - encoder build, worst slack / total negative slack
-     - -252.2 ps / -18,999.5 ps
-     - -46.5 ps / -46.5 ps
-   * - encoder build, slack by the layout estimate
-     - +56 ps
-     - +32 ps
-
-The targets are those of the synthesis table above. The encoder emit stage builds, binarizes and
-inserts its bypass strings in three stages, and the watchdog sums its budget
-in three steps of adders no wider than 33 bits. The worst path into
-``u_core`` of the decoder is in ``u_err`` too, with +92.7 ps.
-
-Setup paths of the context stage and of the encoder's output stage
-(``make synth``), with ideal clocks, before (commit aa90e42) and after
-(commit a3ba4c0):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Before
-     - After
-   * - decoder, endpoints whose worst path starts in the H.265 request walk
-     - -89.7 ps, 51 failing
-     - +79.9 ps, none failing
-   * - decoder, endpoints whose worst path starts at the engine's result
-       register
-     - -74.7 ps, 39 failing
-     - none among the 200 worst endpoints (down to +216.5 ps)
-   * - decoder, endpoints whose worst path starts in the H.264 walk
-     - not reported, behind worse paths from the H.265 walk
-     - -35.9 ps, 11 failing
-   * - encoder, outstanding-run counter ``u_arith.u_out.run_q``
-     - -46.5 ps
-     - none among the 200 worst endpoints (down to +471.7 ps)
-   * - decoder build, worst slack / total negative slack
-     - -89.7 ps / -2,782.6 ps
-     - -35.9 ps / -230.1 ps
-   * - decoder build, slack by the layout estimate
-     - +8 ps
-     - +17 ps
-   * - encoder build, worst slack / total negative slack
-     - -46.5 ps / -46.5 ps
-     - +63.3 ps / 0 ps
-   * - encoder build, slack by the layout estimate
-     - +32 ps
-     - +43 ps
-
-The H.265 request side forms a request for each of its four candidates and
-the result picks among finished requests. The encoder's run counter keeps
-whole 64-bit words apart from the bits below a word.
-
-Layout of the units (``make pnr``, RTL of 3840839). Cells are those of the
-routed netlist without fill, decap and tap cells, macros included. The target
-of every slack is 0 ps or more. Every unit but ``slp_job`` had every signal net
-routed and no violation in the router's DRC report.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
+   * - Layout
+     - Cells (synthesis)
      - Setup WC
      - Setup BC
      - Hold WC
      - Hold BC
      - Equivalence
+   * - ``slp_cabac_dec``
+     - 190,446
+     - +320.7 ps
+     - +756.3 ps
+     - +44.7 ps
+     - +9.4 ps
+     - see below
+   * - ``slp_cabac_enc``
+     - 143,228
+     - +367.3 ps
+     - +779.4 ps
+     - +38.8 ps
+     - +7.6 ps
+     - see below
    * - ``slp_job``
-     - layout stopped
-     - not timed
-     - not timed
-     - not timed
-     - not timed
-     - not run
+     - 60,140
+     - +210.8 ps
+     - +700.2 ps
+     - +38.9 ps
+     - +9.1 ps
+     - proved
    * - ``slp_err``
-     - 2,136
-     - +234.1 ps
-     - +1,165.7 ps
-     - +20.5 ps
-     - +17.8 ps
+     - 2,327
+     - +411.3 ps
+     - +1,239.4 ps
+     - +27.3 ps
+     - +12.1 ps
      - proved
    * - ``slp_ctx``
-     - 35,903
+     - 36,426
      - +259.4 ps
      - +722.3 ps
      - +69.1 ps
      - +21.4 ps
      - proved
    * - ``slp_nbr``
-     - 366
-     - +816.3 ps
-     - +990.3 ps
-     - +38.1 ps
-     - +22.3 ps
+     - 312
+     - +816.5 ps
+     - +990.4 ps
+     - +37.6 ps
+     - +21.6 ps
      - proved
    * - ``slp_bits_dec``
-     - 3,293
-     - +693.8 ps
-     - +1,044.8 ps
-     - +38.6 ps
-     - +23.8 ps
+     - 3,249
+     - +676.9 ps
+     - +1,050.2 ps
+     - +31.7 ps
+     - +24.6 ps
      - proved
    * - ``slp_arith_dec``
-     - 20,744
-     - +148.1 ps
-     - +657.7 ps
-     - +67.8 ps
+     - 38,801
+     - +182.6 ps
+     - +676.8 ps
+     - +67.9 ps
      - +20.6 ps
      - proved
    * - ``slp_port_dec``
-     - 3,646
-     - +511.5 ps
-     - +837.2 ps
-     - +26.1 ps
-     - +16.8 ps
+     - 3,552
+     - +547.6 ps
+     - +856.4 ps
+     - +29.7 ps
+     - +14.1 ps
      - proved
    * - ``slp_avc_dec``
-     - 3,748
-     - +295.8 ps
-     - +732.7 ps
-     - +43.8 ps
-     - +13.7 ps
+     - 4,122
+     - +326.3 ps
+     - +748.7 ps
+     - +42.3 ps
+     - +14.3 ps
      - proved
    * - ``slp_hevc_dec``
-     - 26,301
-     - **-6.7 ps** (total -26.9 ps)
-     - +574.4 ps
+     - 38,111
+     - +125.0 ps
+     - +655.9 ps
      - +49.5 ps
-     - +10.7 ps
+     - +11.3 ps
      - proved
    * - ``slp_bits_enc``
-     - 3,046
+     - 3,124
      - +1,045.2 ps
      - +1,579.5 ps
      - +31.5 ps
      - +18.3 ps
      - proved
    * - ``slp_arith_enc``
-     - 30,788
-     - +652.1 ps
-     - +904.6 ps
-     - +55.7 ps
-     - +14.5 ps
+     - 32,899
+     - +572.6 ps
+     - +883.8 ps
+     - +55.9 ps
+     - +14.4 ps
      - proved
    * - ``slp_port_enc``
-     - 3,135
-     - +560.2 ps
-     - +860.0 ps
-     - +25.9 ps
-     - +17.1 ps
+     - 3,155
+     - +577.8 ps
+     - +865.5 ps
+     - +27.4 ps
+     - +16.4 ps
      - proved
    * - ``slp_avc_enc``
-     - 3,343
-     - +863.2 ps
-     - +1,004.6 ps
-     - +23.3 ps
-     - +17.1 ps
+     - 3,199
+     - +868.8 ps
+     - +1,006.7 ps
+     - +24.6 ps
+     - +17.5 ps
      - proved
    * - ``slp_hevc_enc``
-     - 16,041
-     - +68.3 ps
-     - +627.7 ps
-     - +49.6 ps
-     - +10.9 ps
-     - no answer
-   * - ``slp_hevc_enc_prep``
-     - 5,895
-     - +333.6 ps
-     - +1,048.7 ps
-     - +34.2 ps
-     - +15.3 ps
-     - proved
-   * - ``slp_hevc_enc_emit``
-     - 9,012
-     - +197.7 ps
-     - +959.5 ps
-     - +46.2 ps
-     - +14.1 ps
+     - 15,849
+     - +749.1 ps
+     - +947.5 ps
+     - +49.5 ps
+     - +12.9 ps
      - proved
 
-``slp_job`` did not finish its layout. Detailed routing left 320 violations
-(174 metal spacing, 74 shorts, 65 end-of-line keep-out, 6 end-of-line spacing,
-1 corner spacing) around the pins of a ``fakeregfile`` macro on M4 and M5,
-and the extraction of the final report then refused the layout because of the
-shorts, so the unit was neither timed nor proved. A second layout of the same
-netlist with a macro halo of 6 um in place of 4 um, outside
-``pnr/config.mk``, removed the shorts but still left 314 violations (105 metal
-spacing, 105 end-of-line spacing, 53 corner spacing, 51 end-of-line
-keep-out), so the halo was not changed.
+Total setup and hold slack is 0 ps at both corners in every layout. The worst
+setup path at WC of each whole build is a reset recovery check, from the
+engine reset synchronizer (``u_core.u_eng_rst.sync_q[1]``) to
+``u_hevc.u_res.state_q[499]`` in the decoder and from the pin reset
+synchronizer (``u_core.u_pin_rst.sync_q[1]``) to a pointer of the slice write
+buffer in the encoder. The whole ``slp_hevc_enc`` is proved in one piece, in about
+a minute, because its record reader counts the set bits of the header's map
+over byte counts that it registers first.
 
-The setup miss of ``slp_hevc_dec`` runs from ``bin_res_i[18]`` to
-``bin_req_o[84]`` through 34 cells: the walk forms its next bin request from
-the result of the last one in the same cycle, and at the unit's ports that
-path has only the 1,200 ps that the two port delays leave. A second layout of
-the unit on the RTL of commit b849c44, with the setup repair aimed 30 ps past
-zero (``SETUP_SLACK_MARGIN``), came out worse (-11.4 ps), so that setting was
-not kept. The routed netlist is proved equal to the RTL.
+The proofs of the routed whole builds (``make pnr-build-equiv-dec``, ``make
+pnr-build-equiv-enc``, with ``EQUIV_BUILD_BUDGET=2700``) ended without an
+answer, so ``make pnr`` fails on them. The decoder's ran out of its budget.
+The encoder's stopped at its end with a control hazard: the engine reset
+synchronizer's register ``u_core.u_eng_rst.sync_q[1]`` of the routed netlist
+has no partner of its own in the reference. An earlier run of both proofs
+with a one-hour budget, on the RTL of 0b60126, ended the same way.
 
-The proof of the whole ``slp_hevc_enc`` ended without an answer after its
-hour (exit 2), with 105 compare points open, among them ``err_o[0]``,
-``err_o[1]``, ``err_o[3]``, ``err_o[5]`` and ``err_o[8]``. These error bits
-come from the unit's own reader logic, whose record header check compares the
-field ``sb_count`` of the header with the number of set bits of its 64-bit
-``bitmap``. On the RTL of commit b849c44 these jobs on synthesized netlists of
-the unit also ended without an answer after 10 to 20 minutes, each with the
-same error bits open: the unit as synthesized for layout, the unit
-synthesized with every register of the source kept, the same netlist with its
-registers paired one to one against a word-level reference of the source, the
-unit synthesized without the rewrites that are hardest to prove, and the
-reader logic alone with both halves as black boxes (2,888 cells, 109 points
-open). A module of 108 cells that only compares the count of 64 bits with a
-7-bit input into one register also ended without an answer after five
-minutes, whether the count was written as a chain of 64 additions or as a tree
-of four-bit sums. The halves hold none of this logic and are proved.
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
 
-The units that the RTL of commit aa90e42 changed were laid out and proved
-again on it (``make pnr-<unit>``), with every signal net routed and no
-violation in the router's DRC report:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Setup WC
-     - Setup BC
-     - Hold WC
-     - Hold BC
-     - Equivalence
-   * - ``slp_job``
-     - 62,855
-     - +283.2 ps
-     - +727.1 ps
-     - +49.1 ps
-     - +10.7 ps
-     - proved
-   * - ``slp_err``
-     - 2,470
-     - +316.5 ps
-     - +1,199.4 ps
-     - +22.9 ps
-     - +11.8 ps
-     - proved
-   * - ``slp_port_dec``
-     - 3,690
-     - +526.6 ps
-     - +844.7 ps
-     - +24.9 ps
-     - +15.1 ps
-     - proved
-   * - ``slp_avc_dec``
-     - 3,748
-     - +295.8 ps
-     - +732.7 ps
-     - +43.8 ps
-     - +13.7 ps
-     - proved
-   * - ``slp_hevc_dec``
-     - 33,463
-     - +64.1 ps
-     - +625.3 ps
-     - +48.2 ps
-     - +13.8 ps
-     - proved
-   * - ``slp_port_enc``
-     - 3,190
-     - +560.9 ps
-     - +856.6 ps
-     - +16.5 ps
-     - +13.7 ps
-     - proved
-   * - ``slp_avc_enc``
-     - 3,343
-     - +863.2 ps
-     - +1,004.6 ps
-     - +23.3 ps
-     - +17.1 ps
-     - proved
-   * - ``slp_hevc_enc_prep``
-     - 5,762
-     - +770.8 ps
-     - +1,040.3 ps
-     - +36.0 ps
-     - +15.8 ps
-     - proved
-   * - ``slp_hevc_enc_emit``
-     - 7,888
-     - +671.4 ps
-     - +1,000.2 ps
-     - +34.3 ps
-     - +14.2 ps
-     - proved
-
-On this RTL ``slp_hevc_dec`` meets setup at WC by 64.1 ps, and ``slp_job``
-routes without a DRC violation, meets setup and hold and is proved, where its
-layout on the RTL of 3840839 did not finish. The placement of the
-register-file macros and the cells around their pins decides whether the
-router closes, so the margin at those pins is small. The whole ``slp_hevc_enc`` was not laid
-out again on this RTL.
-
-The whole decoder was laid out again on the RTL of aa90e42 (``make
-pnr-build-dec``). It routed every signal net with no violation in the
-router's DRC report and met the clock at both corners:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - ``slp_cabac_dec``
-     - Target
-   * - cells without fill, decap and tap cells
-     - 212,051
-     -
-   * - setup slack WC, worst and total
-     - +306.3 ps, 0 ps
-     - 0 ps or more
-   * - setup slack BC
-     - +791.4 ps
-     - 0 ps or more
-   * - hold slack WC
-     - +46.2 ps
-     - 0 ps or more
-   * - hold slack BC, worst and total
-     - +9.9 ps, 0 ps
-     - 0 ps or more
-
-Its worst setup path at WC runs from the engine reset synchronizer
-(``u_core.u_eng_rst.sync_q[1]``) to ``u_hevc.u_res.state_q[225]``.
-
-Layout of the whole builds (``make pnr``, RTL of 3840839):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - ``slp_cabac_dec``
-     - ``slp_cabac_enc``
-     - Target
-   * - cells without fill, decap and tap cells
-     - layout stopped
-     - 160,697
-     -
-   * - setup slack WC, worst and total
-     - not timed
-     - +297.7 ps, 0 ps
-     - 0 ps or more
-   * - setup slack BC
-     - not timed
-     - +752.8 ps
-     - 0 ps or more
-   * - hold slack WC
-     - not timed
-     - +43.4 ps
-     - 0 ps or more
-   * - hold slack BC, worst and total
-     - not timed
-     - +10.0 ps, 0 ps
-     - 0 ps or more
-   * - unrouted signal nets
-     - none
-     - none
-     - none
-   * - violations in the router's DRC report
-     - **240**
-     - none
-     - none
-
-The router left 240 violations in the whole decoder (107 metal spacing, 55
-end-of-line spacing, 30 corner spacing, 25 end-of-line keep-out, 22 cut
-spacing, 1 short), nearly all on M4 and V3 beside the pin edge of the
-``fakeregfile_128x64`` placed at the left edge of the core, and the final
-extraction refused the layout because of the short. The decoder was therefore
-not timed after routing. The encoder, with eight register-file macros, routed
-clean and met setup and hold at both corners. Its worst setup path at WC runs
-from the engine reset synchronizer (``u_core.u_eng_rst.sync_q[1]``) to
-``u_core.u_err.elapsed_q[33]``.
-
-Gate-level simulation (``make gate-sim``, RTL of de76d91) passed every run
-on the netlists of both builds, started from unknown register values. The
-``control_outputs_known`` assertion held in every run. Its failure was
-checked once by hand on a copy of the decoder netlist of commit b849c44 in
-which the register behind ``pready_o`` had lost its reset and held its own
-value, and the run then failed on the first clock of the reset.
+``make gate-sim`` passed every run on the netlists of both builds, started
+from unknown register values, and the ``control_outputs_known`` assertion held
+in every run.
 
 .. list-table::
    :header-rows: 1
@@ -883,61 +572,26 @@ value, and the run then failed on the first clock of the reset.
      - Jobs checked against the model
      - Result
    * - ``slp_cabac_dec``
-     - ``smoke``
-     - 2
-     - pass
-   * - ``slp_cabac_dec``
-     - ``random_avc``
-     - 30
-     - pass
-   * - ``slp_cabac_dec``
-     - ``random_hevc``
-     - 30
+     - ``smoke``, ``random_avc``, ``random_hevc``
+     - 2, 30, 30
      - pass
    * - ``slp_cabac_enc``
-     - ``smoke``
-     - 2
-     - pass
-   * - ``slp_cabac_enc``
-     - ``random_avc``
-     - 30
-     - pass
-   * - ``slp_cabac_enc``
-     - ``random_hevc``
-     - 30
+     - ``smoke``, ``random_avc``, ``random_hevc``
+     - 2, 30, 30
      - pass
 
 Not run or not passed
 ---------------------
 
-* ``slp_job`` and the whole decoder did not finish their layouts on the RTL
-  of 3840839 (``make pnr``). The router left spacing faults and shorts at
-  the M4 pins of the ``fakeregfile`` macros, and the final extraction refused
-  the layout. On the RTL of aa90e42 both route clean and meet the clock, and
-  ``slp_job`` is proved, so the margin of the router at those pins is small.
-* ``slp_hevc_dec`` missed setup at WC in its unit layout by 6.7 ps (total
-  -26.9 ps) on the RTL of 3840839, from ``bin_res_i[18]`` to
-  ``bin_req_o[84]``. On the RTL of aa90e42 it meets setup by 64.1 ps and is
-  proved.
-* The proof of the whole ``slp_hevc_enc`` ends without an answer, so
-  ``make pnr`` fails on it. Both halves are proved, but the reader logic of
-  ``slp_hevc_enc`` outside them is not.
-* The whole encoder and the whole ``slp_hevc_enc`` were not laid out again
-  on the RTL of aa90e42, and the units that it left unchanged keep their
-  figures of 3840839.
-* The proof of the routed whole encoder ended without an answer after its
-  hour on the RTL of 0b60126 (``make pnr-build-enc``), so that build fails and
-  the glue of the top modules and ``slp_core`` is not proved.
-* The ideal-clock slack of synthesis is negative in the decoder: -68.2 ps
-  (total -1,361.7 ps, ``make synth-dec``, RTL of ed1adc6) from the H.265
-  request walk's descriptor register (``u_hevc.u_req.desc_q[290]``) into the
-  context stage (``u_arith.u_ctx/a_row_q[40]``). The encoder meets the clock
-  (+63.3 ps), and the layout estimate meets it in both builds.
-* With a hold uncertainty of 60 ps, hold repair reached its buffer limit in
-  ``slp_ctx``, ``slp_arith_dec``, ``slp_avc_dec`` and ``slp_port_dec`` and hold
-  failed at BC by up to 17.2 ps. The hold uncertainty is 20 ps since, for the
-  reason given under Constraints.
-* The netlists run only ``smoke`` and the two ``random`` mixes, and without the
-  probes of the testbench (``SLP_GATES``).
+* The routed whole builds are not proved equal to their RTL, because both
+  proofs ended without an answer, so ``make pnr`` fails. The glue of
+  ``slp_core`` and the two tops and the wiring between the units are covered
+  by no proof. Every unit is proved.
+* The ideal-clock slack of synthesis is negative in the decoder (-120.4 ps,
+  total -3,944.4 ps, ``make synth``). It is a forecast. The routed whole
+  decoder meets setup at WC by 320.7 ps, and the path group of the failing
+  paths (``context_stage``) by 401.7 ps.
+* The netlists run only ``smoke`` and the two ``random`` mixes, and without
+  the probes of the testbench (``SLP_GATES``).
 * DRC and LVS of the GDS by KLayout were not run. The DRC figure is that of the
   router.

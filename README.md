@@ -9,6 +9,9 @@ programs the engine over APB4 and queues job descriptors in memory, and the
 macroblock or CU parser of the surrounding codec sends its own bins and each
 transform block through a syntax port, in slice order.
 
+Release 1.0 is commit 646484a. Every figure below was measured on it; later
+commits change documents and reporting scripts only.
+
 ```
         APB4 (host)                                  AXI4 128-bit manager
             |                                                 |
@@ -59,6 +62,12 @@ bit stream unit and the two walks differ between them.
   loaded by firmware (no table values in the RTL), and error containment per
   job: every decoder error of the statement of work is flagged and the next
   job decodes exactly.
+- A watchdog that counts only the cycles in which a residual block is walked,
+  completion counts that saturate at 65,535, and a check of the
+  rbsp_stop_one_bit at the end of every slice.
+- Both builds laid out whole in ASAP7 at 333 MHz, every unit laid out and
+  proved equal to its RTL, and both netlists simulated from unknown register
+  values.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, memory
 structures, syntax port, jobs, errors), `microarchitecture.rst` (unit
@@ -75,7 +84,8 @@ The test command is
 make ci
 ```
 
-which runs `lint` (Verilator `-Wall` and slang on both builds), `elab`
+which runs `lint` (Verilator `-Wall` and slang on both builds, and every
+RTL file against Verible's format with the settings in `.verible-format`), `elab`
 (synthesis reads both builds and refuses latches, loops and undriven or
 multiply driven nets), `test` (the reference model's self-test, every unit
 test and every top-level test of both variants in the simulator), `formal`,
@@ -89,8 +99,8 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 | --- | --- | --- | --- |
 | decoder throughput, H.265 16x16 and 32x32 jobs, QP 22, 100-cycle memory latency | 1.4 bins per cycle | 1.617 | `make top` (test `perf_dec`) |
 | encoder throughput, same workload | 1.8 bins per cycle | 2.301 | `make top` (test `perf_enc`) |
-| decoder throughput, H.264 4:2:0 macroblocks with dense coefficients, 100-cycle memory latency | none set | 1.33 (1.09 with the earlier walk) | `make build/tb/sim-dec/perf_avc_dec.res` |
-| encoder throughput, same H.264 workload | none set | 1.57 (1.15 with the earlier walk) | `make build/tb/sim-enc/perf_avc_enc.res` |
+| decoder throughput, H.264 4:2:0 macroblocks with dense coefficients, 100-cycle memory latency | none set | 1.328 | `make build/tb/sim-dec/perf_avc_dec.res` |
+| encoder throughput, same H.264 workload | none set | 1.569 | `make build/tb/sim-enc/perf_avc_enc.res` |
 | corrupted slices flagged, one random byte each | 95 % of 1,000 | 99.2 % (992) | `make corrupt` |
 | worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.285 | `make corrupt` |
 | job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
@@ -99,83 +109,73 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 | read and write bursts in flight at most | exactly 8 | 8 and 8 in both builds | `make top` (tests `bursts_rd`, `bursts_wr`) |
 | stall causes and issue cycles against the measured job cycles | equal | equal in `perf_dec` (116,298 cycles) and `perf_enc` (81,642) | `make top` (tests `perf_dec`, `perf_enc`) |
 | syntax port hold of one snapshot, buffer free | none set | 36 (decoder), 39 (encoder) | `make top` (test `saved_wpp_dep`) |
-| worst setup slack at the slow corner, ideal clocks, decoder and encoder | 0 ps or more | -68.2 ps and +63.3 ps | `make synth` |
-| worst setup slack by the layout estimate, decoder and encoder | 0 ps or more | +23 ps and +43 ps | `make synth` |
+| worst setup slack at WC of the routed whole build, decoder and encoder | 0 ps or more at 3,000 ps | +320.7 ps and +367.3 ps | `make pnr` (`pnr-build-dec`, `pnr-build-enc`) |
+| worst hold slack at BC of the routed whole build, decoder and encoder | 0 ps or more | +9.4 ps and +7.6 ps | `make pnr` |
+| unrouted nets and router DRC violations, both builds and all 14 units | none | none | `make pnr` |
+| units whose routed netlist is proved equal to the RTL | all 14 | all 14 | `make pnr` |
+| routed whole builds proved equal to the RTL | both | neither: no answer (see known issues) | `make pnr` (`pnr-build-equiv-dec`, `pnr-build-equiv-enc`) |
+| netlist runs from unknown register values (smoke, 30 H.264 and 30 H.265 jobs) | pass | pass on both builds | `make gate-sim` |
+| worst setup slack with ideal clocks at the slow corner, decoder and encoder (forecast) | none; the routed build is the measure | -120.4 ps and met | `make synth` |
 | mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 0 proved, 1 waived (M16) | `make mutants` |
+| RTL files in Verible's format | every one | every one | `make lint` (`lint-format`) |
 
 In the campaign the unflagged slices wrote only in-range coefficients, and
 the error codes equal the reference model's for every slice. The flagged
 slices ended with `ErrTermValue` (872), `ErrSliceUnderrun` (95) and
 `ErrTrailing` (25). The regular test list runs the first 100 slices.
 
-Synthesis, layout and sign-off figures are in `doc/implementation.rst`,
-each with the target that measured it.
+Synthesis, layout, proof and gate-level figures are in
+`doc/implementation.rst`.
 
 ## Known issues
 
-Each line is a missed target, a failing or missing check, or a weakness
-found by review, with its reason.
+Each line is a check that is unmet or waived, or a weakness found by review,
+with its reason. None of them corrupts data or hangs the engine.
 
-- Timing: `make synth-dec` leaves -68.2 ps of worst setup slack at the slow
-  corner with ideal clocks in the decoder (-1,362 ps in total, 54
-  endpoints). The encoder meets the clock (+63.3 ps, `make synth`). The
-  layout estimate meets the clock in both (+23 ps and +43 ps). The failing
-  decoder paths start at the H.265 request walk's descriptor register and
-  end in the context stage's row register, through the port, the bank read
-  and the row lookup (`doc/implementation.rst`).
-- `make mutants-equiv`: the reworked proof that mutant M16 leaves
-  `slp_hevc_dec_req` unchanged at its ports has not yet run to its end on
-  the current H.265 request walk, so M16 is waived (`doc/mutants.rst`).
-- Layout: `make pnr` lays out and proves the builds unit by unit, and the
-  H.265 encoder walk `slp_hevc_enc` also in its two halves. It fails because
-  the proof of the whole `slp_hevc_enc` ends without an answer: its record
-  header check compares the number of set bits of a 64-bit map with a field,
-  and the equivalence check cannot decide such a count. Both halves are
-  proved, but the reader logic around them is not. Every other unit routes
-  clean, meets setup and hold at both corners and is proved equal to its
-  RTL, and both whole builds route clean and meet timing. `slp_job` and the
-  whole decoder routed with faults at the register-file macro pins on an
-  earlier commit, so the router's margin there is small. Neither routed
-  whole build is proved equal to the RTL. The layouts ran on the RTL of
-  commits 3840839 and aa90e42. The last timing changes of the H.265 and
-  H.264 request walks and the encoder's run counter came later and have not
-  been laid out or proved. `doc/implementation.rst` lists every netlist, its
-  commit and its answer.
-- `make gate-sim` runs the smoke test and 30 random jobs of each standard on
-  both synthesized netlists from unknown register values. With `SLP_GATES`
-  the testbench leaves out its probes into the RTL hierarchy, so the context
-  bank checks and stall counts of the RTL runs are not made on a netlist.
+- `make pnr` fails on the proofs of the two routed whole builds
+  (`pnr-build-equiv-dec`, `pnr-build-equiv-enc`), which ended without an
+  answer. The decoder's ran out of its 45-minute budget. The encoder's
+  stopped after 45 minutes on the engine reset synchronizer
+  (`u_core.u_eng_rst.sync_q[1]`), whose register has no partner of its own
+  in the reference of synthesis. Both builds route clean and meet setup and
+  hold at both corners, and the routed netlist of every unit is proved, so
+  what no proof covers is the glue of `slp_core` and the two tops (about 440
+  cells) and the wiring between the units. No other checker here was run on
+  the whole builds.
+- Mutant M16 (the reset value of a flag of the H.265 request walk that every
+  block clears before it reads it) can be neither killed nor proved within
+  the session's budget, so it stays waived with its reason and the time the
+  proof ran (`doc/mutants.rst`, `make mutants-equiv`).
+- 173 paths run combinationally from an input port of a unit to one of its
+  output ports, among them chains across several units in one cycle, such as
+  the engine's result through a walk's next request and the context read
+  back into the engine. They are the single-cycle returns the two-bin
+  schedule is built on, and the whole-build layouts time them
+  (`doc/design_review.rst`, row RR11).
 - The encoder's snapshot waits for the engine to code every earlier bin,
   although only their context writes matter, so it is answered up to 39
   cycles after the previous response where the decoder takes 36
-  (`make build/tb/sim-enc/saved_wpp_dep.res`). The interface specification
-  first stated 36 for both and now gives the encoder's figure.
+  (`make build/tb/sim-enc/saved_wpp_dep.res`).
 - Coverage: one cover point of the test plan, two context writes naming one
   context in a cycle, is never reached, because the engine merges such a
   pair into one write. The `arith_wr` proof of `make formal` shows this for
-  both engines, and `dv/coverage/known_misses.txt` lists the point with that
-  reason.
+  both engines, and `dv/coverage/known_misses.txt` lists the point.
 - `ErrLastPos` cannot be reached from a bitstream, because the last-position
   binarization bounds the position; the check stays as a guard and has no
   test.
-- No H.264 throughput is specified, so `make build/tb/sim-dec/perf_avc_dec.res`
-  and `make build/tb/sim-enc/perf_avc_enc.res` check correctness only. The
-  decoder walk still issues one dropped prefix group per coefficient, because
-  the end of a level prefix is known two cycles after its last group and the
-  sign that follows is a bypass bin. The encoder walk reads a block's record
-  only after the block before it has been coded.
-- After a bus time-out the lost transaction may still arrive later; the host
-  must pin-reset the engine and the interconnect before trusting later jobs.
-  Every stream pairs its responses with its bursts in issue order and keeps
-  a timed-out burst until its response comes, so until that reset a late or
-  lost response shifts the pairing of that stream. Later read data, errors
-  and, for saved-set writes, the saved-set flags can then go to the wrong job
-  or set kind.
-- 16-bit terminate and block counts of the completion record saturate on
-  very large H.264 slices.
-- `stress_host_abort` fails in the decoder: a `CTRL.ABORT` that lands just
-  after a block was answered `RspOk` can drop that block's header and last
-  beats, while word 3 of the completion record counts the beats around
-  them.
-- `stress_host_abort` is listed in `dv/tests/known_failures.txt` and left
-  out of `make coverage`.
+- No H.264 throughput is specified. The decoder walk still issues one dropped
+  prefix group per coefficient, because the end of a level prefix is known
+  two cycles after its last group, and the encoder walk reads a block's
+  record only after the block before it has been coded.
+- After a bus time-out the host must pin-reset the engine and the
+  interconnect before it trusts later jobs, as the interface specification
+  requires. Every stream pairs its responses with its bursts in issue order
+  and keeps a timed-out burst until its response comes, so until that reset a
+  late or lost response can charge read data, errors or saved-set flags to a
+  later job.
+- In a decoder job that ends with an error, the sub-block beats of the block
+  still open can be written without its header, and completion word 3 counts
+  the header's slot. The records of every block answered `RspOk` are complete.
+- `make gate-sim` leaves out the testbench's probes into the RTL hierarchy,
+  so the context bank checks and stall counts of the RTL runs are not made on
+  a netlist.

@@ -130,7 +130,8 @@ Synthesis, layout, proof and gate-level figures are in
 ## Known issues
 
 Each line is a check that is unmet or waived, or a weakness found by review,
-with its reason. None of them corrupts data or hangs the engine.
+with its reason. None of them corrupts data or hangs the engine in the use
+that the interface specification allows.
 
 - `make pnr` fails on the proofs of the two routed whole builds
   (`pnr-build-equiv-dec`, `pnr-build-equiv-enc`), which ended without an

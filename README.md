@@ -141,12 +141,11 @@ that the interface specification allows.
   in the reference of synthesis. Both builds route clean and meet setup and
   hold at both corners, and the routed netlist of every unit is proved, so
   what no proof covers is the glue of `slp_core` and the two tops (about 440
-  cells) and the wiring between the units. No other checker here was run on
-  the whole builds.
+  cells) and the wiring between the units. No other checker was run on the
+  release builds.
 - Mutant M16 (the reset value of a flag of the H.265 request walk that every
-  block clears before it reads it) can be neither killed nor proved within
-  the session's budget, so it stays waived with its reason and the time the
-  proof ran (`doc/mutants.rst`, `make mutants-equiv`).
+  block clears before it reads it) can be neither killed nor proved: its proof
+  ran 130 minutes without an answer, so it stays waived with its reason (`doc/mutants.rst`, `make mutants-equiv`).
 - 173 paths run combinationally from an input port of a unit to one of its
   output ports, among them chains across several units in one cycle, such as
   the engine's result through a walk's next request and the context read

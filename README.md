@@ -145,7 +145,8 @@ that the interface specification allows.
   release builds.
 - Mutant M16 (the reset value of a flag of the H.265 request walk that every
   block clears before it reads it) can be neither killed nor proved: its proof
-  ran 130 minutes without an answer, so it stays waived with its reason (`doc/mutants.rst`, `make mutants-equiv`).
+  ran 130 minutes without an answer, so it stays waived with its reason
+  (`doc/mutants.rst`, `make mutants-equiv`).
 - 173 paths run combinationally from an input port of a unit to one of its
   output ports, among them chains across several units in one cycle, such as
   the engine's result through a walk's next request and the context read

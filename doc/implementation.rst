@@ -555,7 +555,15 @@ answer, so ``make pnr`` fails on them. The decoder's ran out of its budget.
 The encoder's stopped at its end with a control hazard: the engine reset
 synchronizer's register ``u_core.u_eng_rst.sync_q[1]`` of the routed netlist
 has no partner of its own in the reference. An earlier run of both proofs
-with a one-hour budget, on the RTL of 0b60126, ended the same way.
+with a one-hour budget, on the RTL of 0b60126, ended the same way, and
+yosys-abc's ``dsec`` on AIGER files of that routed encoder gave no answer
+within an hour.
+
+With the strip along the macro pin edges, seven placements routed with no
+DRC violation: both builds on the RTL of 0b60126 and of 646484a, and
+``slp_job`` at 45 % and 40 % utilization and on 646484a. Before it, the
+decoder on 0b60126 left 18 violations and the encoder 167, all at the pin
+edge of one ``fakeregfile_128x64``.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~

@@ -141,8 +141,8 @@ that the interface specification allows.
   in the reference of synthesis. Both builds route clean and meet setup and
   hold at both corners, and the routed netlist of every unit is proved, so
   what no proof covers is the glue of `slp_core` and the two tops (about 440
-  cells) and the wiring between the units. No other checker was run on the
-  release builds.
+  cells) and the wiring between the units. On the routed encoder of an earlier
+  commit, yosys-abc's `dsec` gave no answer within an hour either.
 - Mutant M16 (the reset value of a flag of the H.265 request walk that every
   block clears before it reads it) can be neither killed nor proved: its proof
   ran 130 minutes without an answer, so it stays waived with its reason

@@ -321,9 +321,9 @@ module slp_port_front
             // a begin inside a running job fails that job, then starts as usual
             err_d = '{valid: 1'b1, code: ErrRequest};
           end else if (in_req.op == SynAbort) begin
-            // every earlier request is answered, its records have left the walk and the
-            // engine has read its initial bits first, because the abort flushes the walk's
-            // record queue and the error position counts the bits read
+            // every earlier request is answered, the walk has handed on its records and the
+            // engine has read its initial bits first, so the job ends after the last block's
+            // records and the error position counts the bits read
             if (rob_empty && walk_idle_i && !eng_init_i) begin
               in_pop = 1'b1;
               rob_push = 1'b1;

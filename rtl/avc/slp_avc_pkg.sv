@@ -12,6 +12,13 @@ package slp_avc_pkg;
 
   localparam int unsigned AvcPrefixMax = 14;
 
+  // neighbor flags handed in with a unit where no line buffer is kept; the left word holds
+  // the right column of the left macroblock at the same bit positions
+  typedef struct packed {
+    logic [NbrFlagsW-1:0] left;
+    logic [NbrFlagsW-1:0] above;
+  } slp_avc_nbr_t;
+
   typedef logic [3:0] idx_t;
 
   // states of the decoder's walk

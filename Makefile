@@ -8,6 +8,8 @@ RTL_F_dec := rtl/slp_cabac_dec.f
 RTL_F_enc := rtl/slp_cabac_enc.f
 TOP_dec := slp_cabac_dec
 TOP_enc := slp_cabac_enc
+RTL_F_rdo := rtl/slp_rdo.f
+TOP_rdo := slp_rdo
 
 UNIT_TESTS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
@@ -26,7 +28,7 @@ ci:
 	$(MAKE) mutants
 
 # lint: Verilator -Wall and slang on each shipped build, and the RTL's format
-lint: $(addprefix lint-,$(VARIANTS)) lint-format
+lint: $(addprefix lint-,$(VARIANTS) rdo) lint-format
 
 # every file under rtl/ must equal Verible's format with the settings in .verible-format
 FORMAT_CMD := verible-verilog-format
@@ -50,7 +52,7 @@ lint-%:
 	slang --lint-only -f $(RTL_F_$*) -f rtl/sim_models.f --top $(TOP_$*)
 
 # elab: synthesis reads each build and refuses latches, loops, undriven and multiply driven nets
-elab: $(addprefix elab-,$(VARIANTS))
+elab: $(addprefix elab-,$(VARIANTS) rdo)
 
 elab-%:
 	@mkdir -p $(BUILD)/elab

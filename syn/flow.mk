@@ -15,7 +15,7 @@ PNR_UNITS_enc := slp_bits_enc slp_arith_enc slp_port_enc slp_avc_enc slp_hevc_en
 PNR_UNITS := $(PNR_UNITS_common) $(PNR_UNITS_dec) $(PNR_UNITS_enc)
 
 # a unit takes the decoder list if that list holds its file
-unit_list = $(if $(shell grep -l '/$(1)\.sv$$' $(RTL_F_dec)),$(RTL_F_dec),$(RTL_F_enc))
+unit_list = $(if $(shell grep -l '/$(1)\.sv$$' $(RTL_F_dec)),$(RTL_F_dec),$(if $(shell grep -l '/$(1)\.sv$$' $(RTL_F_enc)),$(RTL_F_enc),$(RTL_F_rdo)))
 
 .PHONY: synth synth-unit pnr gate-sim
 

@@ -60,7 +60,7 @@ elab-%:
 	@echo "elab $*: clean"
 
 # test: unit tests, then top-level tests
-test: model-check unit top-ci
+test: model-check unit top-ci rdo-ci
 
 
 # reference model self-test: model encoder against model decoder and the thesis tables
@@ -79,6 +79,7 @@ unit-%:
 	@echo "PASS unit $*"
 
 -include dv/tb.mk
+-include dv/rdo.mk
 -include formal/formal.mk
 -include dv/coverage.mk
 -include syn/flow.mk

@@ -1,0 +1,203 @@
+slp_rdo verification
+====================
+
+``slp_rdo`` is verified at its ports against a cost model written from the
+slp_rdo interface specification. The model extends the reference model of
+the CABAC block (``slp_model_pkg``), whose encoder supplies the bins, the
+state transitions and the context sets, so a candidate's R, the best
+candidate of a decision and the base after a commit all come from the model.
+The testbench never reads a value from the design to predict another. Every
+test ends with ``PASS <name>`` or ``FAIL <name>: <first error>``, and a run
+without its own ``PASS`` line, a missing tool, a crash or a time-out included,
+is a failure.
+
+Testbench
+---------
+
+The testbench is module-based SystemVerilog with tasks and runs in the
+simulator and in Verilator, with assertions on and from random register
+contents, as the CABAC testbench does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Part
+     - Role
+   * - top level
+     - ``slp_rdo``, the AXI4 memory model and the APB4 host of the CABAC
+       testbench, a request driver and a result monitor; the pin reset of
+       the design resets the memory model and the request driver with it
+   * - request driver
+     - plays item lists on the request stream with random gaps, and can
+       hold the stream or present an item in a given cycle
+   * - result monitor
+     - takes results with random or held ``rsp_ready_i`` and compares each,
+       in order, with the result list that the model gives for the items
+       sent
+   * - cost model
+     - ``slp_model_rdo``: framing, candidate and memory-side errors, R, J,
+       best candidate, commit, base, saves and setups, register counters
+       and the first-error capture, from the same table image as the
+       design
+   * - environment tasks
+     - table image and cost rows in memory, table load, setups, saves,
+       decisions built from bins, H.264 units and residual blocks with
+       their records, register reads against the model
+
+Tests
+-----
+
+Functional tests check costs, decisions and the base. Their list is kept
+with the testbench, in the test list of ``dv/rdo.mk``.
+
+The tests below check errors, framing, resets and the exchange of sets with
+``slp_cabac_enc``. Each error is followed by a clean decision whose results
+equal the model's, so every test also shows that the error cost at most the
+decision it fell in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``rdo_err_stray``
+     - every op from candidate begin to decision end outside a decision;
+       every op from regular bin to candidate end inside a decision and
+       outside a candidate; op codes 12 to 15 outside a decision, inside a
+       decision and inside a candidate; each is dropped as
+       ``RdoErrStray``, and the decision it falls in answers that status
+       with no commit
+     - RD3, framing table
+   * - ``rdo_err_framing``
+     - a missing candidate end (a candidate begin inside a candidate), a
+       missing decision end (a decision begin, setup or save inside a
+       decision), a decision end inside a candidate, a setup, save and
+       decision begin inside an open candidate, and the 257th candidate
+       of a decision; results, statuses and commits from the model
+     - RD3, framing table
+   * - ``rdo_err_candidate``
+     - a decision begun with the tables invalid and with the base invalid;
+       contexts 399 and 155 and 511 in each standard; bypass counts 0 and
+       17 to 31; residual items with every field out of range; an H.264
+       residual item before the candidate's first unit
+     - candidate errors table
+   * - ``rdo_err_record``
+     - a non-record item before the last record of a block, a record that
+       no residual item expects, header fields that disagree with the
+       residual item, a listed sub-block with no nonzero coefficient and a
+       sign hiding parity violation
+     - candidate errors table
+   * - ``rdo_err_setup``
+     - setup fields out of range and ``source`` 3, unaligned saved-set and
+       save addresses, a setup while the tables are invalid, a save while
+       the base is invalid (nothing written), the check order of a setup
+       that fails two checks, and a setup that changes nothing after a
+       failed check
+     - memory-side errors table
+   * - ``rdo_err_axi``
+     - SLVERR and DECERR on a set read (base invalid, later decisions
+       answer ``RdoErrBase``), and on a save's write (the base is unchanged
+       and saved again clean); an error on a table load (tables invalid,
+       ``TABLE_ERROR``), and a table load while items are in flight
+       (rejected, tables kept)
+     - memory-side errors table
+   * - ``rdo_err_bus_timeout``
+     - a set read and a save write that memory never answers; the result
+       ``RdoErrBusTimeout``, ``BUS_HANG`` in status and interrupt, then
+       setups that read and saves answered without a bus access, a
+       rejected table load, and the pin reset that clears the hang
+     - memory-side errors table
+   * - ``rdo_err_counters``
+     - ``FIRST_ERROR`` code and tag over a sequence of errors, its clear
+       and a new capture, ``ERROR_COUNT``, ``DECISION_COUNT``,
+       ``CANDIDATE_COUNT`` and the three bin counters against the model,
+       and ``COUNT_CLEAR``
+     - registers
+   * - ``rdo_backpressure``
+     - the result stream held until the request stream stops, then
+       released in random stretches; every result equals the model's
+     - concurrent events table
+   * - ``rdo_save_setup``
+     - a save and a setup from the same address with the save's write
+       responses held for 2,000 cycles; the setup's read waits for them
+       and its decision is costed from the saved set
+     - concurrent events table, RD2
+   * - ``rdo_reset_decision``, ``rdo_reset_load``, ``rdo_reset_save``
+     - the pin reset in mid-decision, in mid-table load and in mid-save,
+       with the memory model reset with it; outputs low in reset and for two
+       cycles after it, reset values of every register, an APB read and a
+       request presented in the first cycle after reset that wait and then
+       complete, and a clean decision after a new table load
+     - reset section
+   * - ``rdo_cross``
+     - a set saved by ``slp_rdo`` that starts a ``slp_cabac_enc`` job, and a
+       snapshot of ``slp_cabac_enc`` that a ``slp_rdo`` setup restores, over
+       one memory image; the encoder's bytes and set and the candidates'
+       costs from the model
+     - RD5
+
+Running the tests
+-----------------
+
+``dv/rdo.mk`` is included by the top-level Makefile and runs every test of
+its list in the simulator under ``make test``. The error, reset and
+cross-block tests are added to that list by ``dv/rdo/tests/err.mk``.
+``BUILD=<folder>`` moves the results and logs.
+
+Cover points
+------------
+
+Each cover point is reached by the test named beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover point
+     - Reached by
+   * - framing states (idle, decision open, candidate open) and every
+       transition between them, each by every item that can cause it
+     - ``rdo_err_stray``, ``rdo_err_framing``
+   * - every status code of a setup, save, candidate and decision result
+     - the error tests
+   * - all three overlays claimed, and a candidate begin that waits for an
+       overlay
+     - ``rdo_backpressure``
+   * - a committed merge, and a commit withheld by an error
+     - ``rdo_err_framing``, ``rdo_err_stray``
+   * - a save and then a setup on one address
+     - ``rdo_save_setup``
+   * - result backpressure with the result queue full
+     - ``rdo_backpressure``
+   * - a bus timeout on a read and on a write
+     - ``rdo_err_bus_timeout``
+   * - every item op inside and outside decisions and candidates
+     - ``rdo_err_stray``, ``rdo_err_framing``
+
+Design review rows
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Covered by
+   * - RD1
+     - a one-group candidate followed by a candidate on the same context,
+       inside a decision and across a decision that does not commit
+       (functional tests)
+   * - RD2
+     - a partition search through saves and loads (functional tests), and
+       ``rdo_save_setup``
+   * - RD3
+     - ``rdo_err_stray`` and ``rdo_err_framing``, each error followed by a
+       clean decision equal to the model's
+   * - RD4
+     - random H.264 units with asymmetric neighbor flags (functional tests)
+   * - RD5
+     - a wavefront sequence run by ``slp_rdo`` alone (functional tests), and
+       ``rdo_cross`` for sets exchanged with ``slp_cabac_enc``

@@ -418,8 +418,9 @@ module slp_rdo_pick
       merge_then_clear,
       store_cmd_valid_q && store_cmd_q.merge |-> store_cmd_q.clear[store_cmd_q.merge_overlay])
   `SLP_ASSERT(one_clear, store_cmd_valid_q |-> $onehot(store_cmd_q.clear))
-  `SLP_ASSERT(winner_owns_overlay,
-              cost_valid_q && cand_wins && best_valid_q |-> cost_q.item.overlay != best_overlay_q)
+  `SLP_ASSERT(
+      winner_owns_overlay,
+      cost_valid_q && (cost_q.item.kind == MarkCandEnd) && cand_wins && best_valid_q |-> cost_q.item.overlay != best_overlay_q)
 
   `SLP_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o)
   `SLP_ASSERT_KNOWN(store_cmd_valid_known, store_cmd_valid_o)

@@ -108,7 +108,7 @@ ignored.
    * - ``ItemUnit`` (7)
      - ``slp_rdo_unit_t``
      - H.264 only: ``unit`` (``slp_unit_t`` of the syntax port, ``mb_x``
-       ignored), ``above`` and ``left`` neighbor flags
+       ignored), ``above`` and ``left`` neighbor flags, ``own`` flags
    * - ``ItemResidual`` (8)
      - ``slp_rdo_resid_t``
      - ``resid`` (``slp_resid_t``), with the fields and ranges of a
@@ -138,9 +138,12 @@ with a nonzero coefficient, the sign hiding parity).
 
 In an H.264 setup, the first residual item of a candidate must follow a unit
 item of that candidate. A unit item carries the macroblock's own fields, as
-a ``SynUnit`` request does, and the neighbor flags that a line buffer would
-otherwise supply (``slp_avc_nbr_t`` layout, see below). Unit items in an
-H.265 setup are ignored.
+a ``SynUnit`` request does, the neighbor flags that a line buffer would
+otherwise supply, and the coded_block_flags of the macroblock's blocks that
+earlier decisions have already coded (``own``, ``slp_avc_own_t`` layout),
+so a decision taken block by block inside one macroblock sees the blocks
+before it. A unit item takes effect after every block before it in request
+order. Unit items of a candidate in an H.265 setup are ignored.
 
 .. list-table:: Neighbor flags of a unit item
    :header-rows: 1
@@ -168,8 +171,14 @@ H.265 setup are ignored.
      - Cr DC
      - Cr DC
 
-Each flag is the neighbor block's coded_block_flag with I_PCM, skip and the
-coded_block_pattern of that macroblock already applied. The walk takes a
+Each neighbor flag is the neighbor block's coded_block_flag with I_PCM, skip
+and the coded_block_pattern of that macroblock already applied. The ``own``
+flags are raw: bits [15:0] luma blocks 0 to 15 (luma4x4BlkIdx), [16] luma
+DC, [17] Cb DC, [18] Cr DC, [22:19] Cb AC blocks 0 to 3 and [26:23] Cr AC
+blocks 0 to 3. The walk applies the unit's own I_PCM, skip and
+coded_block_pattern to them, and writes the flag of every block it codes
+into them, as it does without a unit item. A flag of a block that the
+candidate itself codes is replaced when that block is coded. The walk takes a
 flag only where the unit's ``left_avail`` or ``above_avail`` is set, and
 otherwise uses the unit's ``intra`` bit, as the standard's rule for an
 unavailable neighbor gives.
@@ -196,7 +205,7 @@ its own, so a candidate's R does not depend on the candidates before it.
 Among the candidates of a decision whose status is ``RdoOk``, the one of
 strictly least J is the best, so a tie keeps the earlier candidate. A
 decision with ``commit`` set whose status is ``RdoOk`` copies the states of
-its best candidate into the base before the next decision is costed. After
+its best candidate into the base before any later decision is costed. After
 a committed decision the base equals the states of the CABAC encoder after
 coding the best candidate's bins from the same starting set.
 
@@ -234,7 +243,13 @@ its candidates.
 A candidate whose status is not ``RdoOk`` reports ``rate``, ``cost`` and
 ``saturated`` as 0. A decision whose status is not ``RdoOk`` still reports
 its best candidate, if it has one, but commits nothing. A decision with no
-candidate of status ``RdoOk`` reports index, rate and cost 0.
+candidate of status ``RdoOk`` reports index, rate and cost 0, and status
+``RdoErrNoValid`` unless an earlier error already set its status.
+
+The requester must take results independently of ``req_ready_o``. A setup or
+save is carried out only once every earlier result has been taken, so a
+requester that waits for ``req_ready_o`` before it reads results will stall
+both streams.
 
 Setup and save
 --------------
@@ -265,10 +280,12 @@ that set. ``slp_rdo`` orders its own accesses:
 * a setup's read is issued only after the write responses of every earlier
   save have arrived, so a save and a later setup from one address meet in
   that order;
-* a decision's first bin is costed only after the merge of the decision
-  before it;
+* a decision's first bin is costed only after the merge of every earlier
+  committing decision;
 * a setup's fields are checked in the order field ranges, address
   alignment, tables valid. A setup that fails a check changes nothing.
+  ``field_pic`` set with H.265 and ``sign_hiding`` set with H.264 are field
+  range errors.
 
 Framing and stray items
 -----------------------
@@ -295,7 +312,8 @@ at most the decision it falls in.
    * - any item other than setup, save or decision begin outside a decision;
        any item other than a begin or a decision end inside a decision and
        outside a candidate; an item with ``op`` above 11 anywhere; the 257th
-       candidate begin of a decision
+       candidate begin of a decision, which first closes an open candidate
+       with ``RdoErrClosed``
      - dropped and counted as an ``RdoErrStray`` error; inside a decision
        the decision's status becomes ``RdoErrStray`` unless it already
        holds an error, so it commits nothing
@@ -304,9 +322,11 @@ Candidate errors
 ----------------
 
 The first error of a candidate sets its status. The candidate's later items
-are dropped up to its end, or to the item that closes it. The walk is
-aborted where it holds a block of the candidate, and the candidate's
-states are discarded.
+are dropped up to its end, which is carried out, or to the item that closes
+it. The walk is aborted where it holds a block of the candidate, and the
+candidate's states are discarded. A walk takes a block of the next candidate
+only once every record of the candidates before it has passed the walk's
+checks, so an abort never discards a block of another candidate.
 
 .. list-table::
    :header-rows: 1
@@ -368,6 +388,9 @@ Errors of the memory side
        table loads are rejected, until the pin reset
    * - AXI error response on a table load
      - tables invalid, ``IRQ_STATUS.TABLE_ERROR``
+   * - a table load burst outstanding for ``BUS_TIMEOUT`` cycles
+     - tables invalid, ``IRQ_STATUS.TABLE_ERROR``, and the bus hang as
+       above; the load ends, so requests are taken again
 
 Table image
 -----------
@@ -396,8 +419,9 @@ reserved for the CABAC block and hold the costs.
    * - 1024 onward
      - initial-state blocks as in the CABAC block
 
-A load is accepted only while ``STATUS.BUSY`` is 0 and the bus has not
-hung. Otherwise it is rejected and ``IRQ_STATUS.TABLE_ERROR`` is set. The
+A load is accepted only while ``STATUS.BUSY`` is 0, no request item is taken
+in the cycle of the ``CTRL`` write, and the bus has not hung. Otherwise it
+is rejected and ``IRQ_STATUS.TABLE_ERROR`` is set. The
 tables are invalid from the start of a load until it succeeds, when
 ``STATUS.TABLES_VALID`` and ``IRQ_STATUS.TABLE_DONE`` are set. While a load
 runs ``req_ready_o`` is low. The load uses the ``TABLE_BASE`` held at its
@@ -504,12 +528,19 @@ except during reset. Counters saturate at 2^32 − 1 and are cleared by
 ``STATUS.BUSY`` is 1 while a decision is open, an item or result is in
 flight, a setup or save has not had its result taken, or a table load runs.
 The error events are the dropped stray items, the results whose status is
-not ``RdoOk``, and the failed or rejected table loads. Each sets
-``IRQ_STATUS.ERROR`` and counts once in ``ERROR_COUNT``. ``FIRST_ERROR``
-captures the first while ``VALID`` is 0. Of events in one cycle it takes
-the table, setup or save event first, then the stray item, then the result.
-Bins of candidates that end with an error count as well, as far as they
-were costed. The C register header is ``sw/include/slp_rdo_regs.h``.
+not ``RdoOk``, and the failed or rejected table loads (code
+``RdoErrTableLoad``). Each sets ``IRQ_STATUS.ERROR`` and counts once in
+``ERROR_COUNT``. ``FIRST_ERROR`` captures the first while ``VALID`` is 0. Of
+events in one cycle it takes the table, setup or save event first, then the
+stray item, then the result. The bin counters count every bin that the cost
+engine costs. For a stream in which no candidate ends with an error they
+equal the bins of the items, and a candidate that ends with an error adds
+between none and all of the bins of its items before the error.
+
+A register event wins over a host write in the same cycle: an
+``IRQ_STATUS`` bit set in the cycle of its W1C stays set, an error event in
+the cycle of a ``FIRST_ERROR`` clear is captured, and a counter cleared by
+``COUNT_CLEAR`` in the cycle of an increment holds that increment. The C register header is ``sw/include/slp_rdo_regs.h``.
 
 Reset
 -----
@@ -538,8 +569,8 @@ Concurrent events
      - Outcome
    * - a save and a later setup from the same address
      - the setup reads the saved set
-   * - a committing decision and the next decision
-     - the next decision's bins are costed on the merged base
+   * - a committing decision and any later decision
+     - the later decision's bins are costed on the merged base
    * - a setup or save behind open decisions
      - the open decision is closed (see framing), and the setup or save
        waits for every earlier result to be taken
@@ -547,7 +578,8 @@ Concurrent events
      - the save's result first, because results keep request order
    * - two bins of one group on one context
      - one state write, the state after both bins
-   * - a table load command while items are in flight
+   * - a table load command while items are in flight, or in the cycle an
+       item is taken
      - rejected with ``TABLE_ERROR``
    * - a write to ``TABLE_BASE`` while a load runs
      - the running load keeps its base

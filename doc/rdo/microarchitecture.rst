@@ -142,15 +142,21 @@ Port and memory unit (``slp_rdo_cmd_t``)
     command to the cycle its result is taken.
 
 Result order
-    The pick unit sends its own results only while ``mem_rsp_pending_i`` is
-    low, and the memory unit's result whenever it is valid. Because the
-    port issues a command only once every earlier result has been taken at
-    the block's output (``rsp_taken_i``), this keeps request order.
+    The pick unit lets its own results into its output queue only while
+    ``mem_rsp_pending_i`` is low, and the memory unit's result bypasses the
+    queue. Because the port issues a command only once every earlier result
+    has been taken at the block's output (``rsp_taken_i``), the queue is
+    empty whenever a memory result is pending, and request order holds.
 
 Decisions
     The pick unit pulses ``dec_done_o`` once a decision's result is queued
-    and its merge and clears are applied. The port holds the first group of
-    a decision that follows a committing decision until then.
+    and its merge and clears are applied. The port counts the committing
+    decisions whose ``dec_done_o`` has not come, and holds the first group
+    of every decision while that count is not zero.
+
+Table load and port
+    The port's ``idle_o`` is low in a cycle where it takes an item, so a
+    ``CTRL.TABLE_LOAD`` write in that cycle is rejected.
 
 Port
 ----
@@ -164,13 +170,17 @@ issued only once the count is zero, and ``STATUS.BUSY`` derives from it.
 Residual items go to the walk of the set standard as soon as it takes them.
 The walks queue blocks, so a walk can start the next candidate's first
 block while the last block of the candidate before is still issuing groups.
-The port keeps an ordered queue of the sources of groups (a syntax group,
-or a block of the walk with its overlay) and the candidate ends, and merges
-walk groups and syntax groups in that order. ``last`` is set on the final
-group of a candidate when its end has been seen. A syntax group behind a
-block waits until the walk has issued the block's last group. After a walk
-error the port aborts the walk, discards its groups up to the candidate's
-end and re-arms it before the next block.
+A block of the next candidate is handed over only once every record of the
+candidates before it has passed the walk's checks, so a walk error never
+reaches another candidate's block. The port keeps an ordered queue of the
+sources of groups (a syntax group, or a block of the walk with its overlay)
+and the candidate ends, and merges walk groups and syntax groups in that
+order. A unit item goes to the walk after every block before it. The port
+holds a candidate's most recent group until the next group of that
+candidate or its end is known, and sets ``last`` on the final group then. A
+syntax group behind a block waits until the walk has issued the block's
+last group. After a walk error the port aborts the walk, discards its
+groups up to the candidate's end and re-arms it before the next block.
 
 Cost engine
 -----------

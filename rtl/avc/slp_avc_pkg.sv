@@ -12,9 +12,21 @@ package slp_avc_pkg;
 
   localparam int unsigned AvcPrefixMax = 14;
 
-  // neighbor flags handed in with a unit where no line buffer is kept; the left word holds
-  // the right column of the left macroblock at the same bit positions
+  // coded_block_flags of the macroblock's own blocks, before cbp, skip and I_PCM apply
   typedef struct packed {
+    logic [3:0] cr_ac;
+    logic [3:0] cb_ac;
+    logic cr_dc;
+    logic cb_dc;
+    logic dc;
+    logic [15:0] luma;
+  } slp_avc_own_t;
+
+  // flags handed in with a unit where no line buffer is kept; the left word holds the
+  // right column of the left macroblock at the line buffer word's bit positions, and own
+  // holds the blocks of this macroblock that earlier decisions already coded
+  typedef struct packed {
+    slp_avc_own_t own;
     logic [NbrFlagsW-1:0] left;
     logic [NbrFlagsW-1:0] above;
   } slp_avc_nbr_t;

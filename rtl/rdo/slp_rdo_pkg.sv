@@ -109,7 +109,8 @@ package slp_rdo_pkg;
   // left flags use the bit positions of the line buffer word: luma rows 0 to 3 of the
   // right column (blocks 5, 7, 13, 15), chroma AC blocks 1 and 3 of each component, DC flags
   typedef struct packed {
-    logic [84:0] reserved;
+    logic [57:0] reserved;
+    logic [26:0] own;
     logic [NbrFlagsW-1:0] left;
     logic [NbrFlagsW-1:0] above;
     slp_unit_t unit;
@@ -233,6 +234,17 @@ package slp_rdo_pkg;
     logic [5:0] index;
     logic [AxiDataW-1:0] data;
   } slp_rdo_tbl_beat_t;
+
+  // cost rows: costs and successors of a pStateIdx, indexed by outcome (0 for the MPS)
+  typedef struct packed {
+    logic [1:0][CostEntryW-1:0] cost;
+    logic [1:0][PStateW-1:0] next;
+  } slp_rdo_cost_entry_t;
+
+  typedef struct packed {
+    slp_rdo_cost_entry_t [1:0] succ;
+    slp_rdo_cost_entry_t own;
+  } slp_rdo_cost_row_t;
 
   // base beat between the memory unit and the store: 16 states of set beat index
   typedef struct packed {

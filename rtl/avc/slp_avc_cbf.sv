@@ -1,7 +1,9 @@
 module slp_avc_cbf
   import slp_pkg::*;
   import slp_avc_pkg::*;
-(
+#(
+    parameter bit NbrFromUnit = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic job_start_i,
@@ -9,6 +11,7 @@ module slp_avc_cbf
     input slp_unit_t unit_i,
     input logic unit_valid_i,
     output logic unit_ready_o,
+    input slp_avc_nbr_t nbr_i,
     input logic between_blocks_i,
     output slp_nbr_req_t nbr_req_o,
     input logic nbr_ready_i,
@@ -178,7 +181,18 @@ module slp_avc_cbf
         drop_q <= 1'b1;
       end
 
-      if (take_unit) begin
+      // consecutive units are alternatives for one macroblock, so nothing is kept between them
+      if (take_unit && NbrFromUnit) begin
+        left_flags_q.luma <= nbr_i.left[NbrLuma+:4];
+        left_flags_q.dc <= nbr_i.left[NbrLumaDc];
+        left_flags_q.chroma_dc <= {nbr_i.left[NbrCrDc], nbr_i.left[NbrCbDc]};
+        left_flags_q.chroma_ac[0] <= nbr_i.left[NbrCb+:2];
+        left_flags_q.chroma_ac[1] <= nbr_i.left[NbrCr+:2];
+        above_flags_q <= nbr_i.above;
+        unit_q <= unit_i;
+        flags_q <= '0;
+        mb_valid_q <= 1'b1;
+      end else if (take_unit) begin
         if (mb_valid_q) begin
           left_flags_q.luma <= {
             cur_flags.luma[15], cur_flags.luma[13], cur_flags.luma[7], cur_flags.luma[5]

@@ -146,6 +146,7 @@ module slp_avc_dec
       .unit_i          (unit_i),
       .unit_valid_i    (unit_valid_i),
       .unit_ready_o    (unit_ready_o),
+      .nbr_i           ('0),
       .between_blocks_i(state_q == WalkIdle && !halt_q),
       .nbr_req_o       (nbr_req_o),
       .nbr_ready_i     (nbr_ready_i),

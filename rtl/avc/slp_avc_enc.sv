@@ -1,7 +1,9 @@
 module slp_avc_enc
   import slp_pkg::*;
   import slp_avc_pkg::*;
-(
+#(
+    parameter bit NbrFromUnit = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic job_start_i,
@@ -22,6 +24,7 @@ module slp_avc_enc
     input slp_unit_t unit_i,
     input logic unit_valid_i,
     output logic unit_ready_o,
+    input slp_avc_nbr_t nbr_i,
     output slp_nbr_req_t nbr_req_o,
     input logic nbr_ready_i,
     input logic nbr_rsp_valid_i,
@@ -129,7 +132,9 @@ module slp_avc_enc
   logic fetch_load;
 
   // coded_block_flag contexts and units
-  slp_avc_cbf u_cbf (
+  slp_avc_cbf #(
+      .NbrFromUnit(NbrFromUnit)
+  ) u_cbf (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .job_start_i     (job_start_i),
@@ -137,6 +142,7 @@ module slp_avc_enc
       .unit_i          (unit_i),
       .unit_valid_i    (unit_valid_i),
       .unit_ready_o    (unit_ready_o),
+      .nbr_i           (nbr_i),
       .between_blocks_i(state_q == EncIdle && !halt_q),
       .nbr_req_o       (nbr_req_o),
       .nbr_ready_i     (nbr_ready_i),

@@ -372,6 +372,7 @@ module slp_cabac_enc
       .unit_i         (unit),
       .unit_valid_i   (unit_valid),
       .unit_ready_o   (unit_ready),
+      .nbr_i          ('0),
       .nbr_req_o      (nbr_req),
       .nbr_ready_i    (nbr_ready),
       .nbr_rsp_valid_i(nbr_rsp_valid),

@@ -12,6 +12,9 @@ rtl/hevc/slp_hevc_enc_prep.sv
 rtl/hevc/slp_hevc_enc_emit.sv
 rtl/hevc/slp_hevc_enc.sv
 rtl/rdo/slp_rdo_regs.sv
+rtl/common/slp_ram_2p.sv
+rtl/rdo/slp_rdo_mem_age.sv
+rtl/rdo/slp_rdo_mem_wr.sv
 rtl/rdo/slp_rdo_mem.sv
 rtl/rdo/slp_rdo_store.sv
 rtl/rdo/slp_rdo_cost.sv

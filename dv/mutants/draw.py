@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Draw mutant lines once with shuf and pick each fault from a fixed operator list.
 
-Usage: draw.py SEED TOTAL TABLE
-Appends rows to TABLE until TOTAL stand, half control and half data, never touching
-existing rows. shuf's random source is a SHA-256 chain of the SEED text, so a draw
-can be repeated.
+Usage: draw.py SEED TOTAL TABLE [UNIT ...]
+Appends rows to TABLE until TOTAL stand in the drawn units, half control and half data,
+never touching existing rows. The units are folders of rtl/ and default to those of the
+CABAC block. shuf's random source is a SHA-256 chain of the SEED text, so a draw can be
+repeated.
 """
 import hashlib
 import re
@@ -14,6 +15,9 @@ import tempfile
 from pathlib import Path
 
 UNITS = ["job", "err", "bits", "arith", "ctx", "avc", "hevc", "nbr", "common"]
+
+# the package holds only types and constants, and the top level is owned by no unit test
+NOT_DRAWN = {"slp_rdo_pkg.sv", "slp_rdo.sv"}
 
 # the unit test that owns each file, by file name prefix
 TESTS = [
@@ -31,6 +35,12 @@ TESTS = [
     ("slp_ram_2p", "unit-axi"),
     ("slp_ram_1p", "unit-nbr"),
     ("slp_rst_sync", "unit-job"),
+    ("slp_rdo_cost", "unit-rdo_cost"),
+    ("slp_rdo_store", "unit-rdo_cost"),
+    ("slp_rdo_port", "unit-rdo_port"),
+    ("slp_rdo_pick", "unit-rdo_pick"),
+    ("slp_rdo_mem", "unit-rdo_mem"),
+    ("slp_rdo_regs", "unit-rdo_regs"),
 ]
 
 
@@ -58,10 +68,12 @@ CONTROL = re.compile(r"valid|ready|state|start|end|abort|busy|idle|pending|drop|
 SKIP = re.compile(r"^\s*(//|`|import|input|output|localparam|parameter|typedef|module|endmodule|assert|\w+\s*:\s*assert)")
 
 
-def candidates():
+def candidates(units):
     rows = []
-    for unit in UNITS:
+    for unit in units:
         for path in sorted(Path("rtl", unit).glob("*.sv")):
+            if path.name in NOT_DRAWN:
+                continue
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 if SKIP.match(text) or "SLP_ASSERT" in text or "$" in text:
                     continue
@@ -88,10 +100,12 @@ def shuffled(items, seed):
 
 def main():
     seed, total, table = sys.argv[1], int(sys.argv[2]), Path(sys.argv[3])
+    units = sys.argv[4:] or UNITS
     existing = table.read_text().splitlines() if table.exists() else []
-    standing = [r.split("\t") for r in existing[1:]]
-    taken = {(r[1], r[2]) for r in standing}
-    rows = [r for r in candidates() if (r[2], str(r[3])) not in taken]
+    rows_all = [r.split("\t") for r in existing[1:]]
+    standing = [r for r in rows_all if Path(r[1]).parent.name in units]
+    taken = {(r[1], r[2]) for r in rows_all}
+    rows = [r for r in candidates(units) if (r[2], str(r[3])) not in taken]
     picked = []
     for kind in ("control", "data"):
         missing = total // 2 - sum(r[3] == kind for r in standing)
@@ -100,7 +114,7 @@ def main():
     out = existing or ["id\tfile\tline\tkind\told\tnew\ttest"]
 
     # new rows are numbered after the last standing one
-    next_id = max((int(r[0][1:]) for r in standing), default=0) + 1
+    next_id = max((int(r[0][1:]) for r in rows_all), default=0) + 1
     for kind, unit, path, number, text, (old, new) in picked:
         mutated = text.replace(old, new, 1)
         out.append(f"M{next_id:02d}\t{path}\t{number}\t{kind}\t{text.strip()}\t{mutated.strip()}\t{test_of(path)}")

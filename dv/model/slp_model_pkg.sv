@@ -30,6 +30,7 @@ package slp_model_pkg;
   `include "slp_model_engine.svh"
   `include "slp_model_gen.svh"
   `include "slp_model_thesis.svh"
+  `include "slp_model_rdo.svh"
 
   /* verilator lint_on DECLFILENAME */
   /* verilator lint_on UNDRIVEN */

@@ -682,14 +682,50 @@ function automatic int unsigned table_image_bytes();
   return TableHeaderBytes + InitBlockBytes * 512;
 endfunction
 
-// header: rangeTabLPS, transIdxMPS and transIdxLPS; the rest of the 1 KB is 0
+// rate costs in 1/4096 bit, as firmware writes them for the rate-distortion block
+localparam int unsigned RateCostOffset = 384;
+localparam int unsigned RateTermOffset = 640;
+localparam int unsigned CostUnit = 4096;
+
+function automatic int unsigned cost_of_probability(real p);
+  return $rtoi(-$ln(p) / $ln(2.0) * real'(CostUnit) + 0.5);
+endfunction
+
+// pLPS of state sigma is 0.5 * alpha^sigma with alpha = (0.01875 / 0.5)^(1/63)
+function automatic int unsigned bin_cost(int unsigned p_state, bit lps);
+  real alpha;
+  real p_lps;
+  alpha = $pow(0.01875 / 0.5, 1.0 / 63.0);
+  p_lps = 0.5 * $pow(alpha, real'(p_state % NumPState));
+  return cost_of_probability(lps ? p_lps : 1.0 - p_lps);
+endfunction
+
+// The terminate bin takes 2 of the range, so its costs are taken at the mid range of 383.
+function automatic int unsigned term_cost(bit value);
+  real p_end;
+  p_end = 2.0 / 383.0;
+  return cost_of_probability(value ? p_end : 1.0 - p_end);
+endfunction
+
+// header: rangeTabLPS, transIdxMPS, transIdxLPS and the cost section; the rest of the 1 KB is 0
 function automatic void table_header(output byte unsigned header[]);
+  int unsigned cost;
   header = new[TableHeaderBytes];
   foreach (header[i]) header[i] = 0;
   for (int unsigned s = 0; s < NumPState; s++) begin
     for (int unsigned q = 0; q < 4; q++) header[LpsTableOffset+s*4+q] = 8'(lps_range(s, q));
     header[MpsTransOffset+s] = 8'(trans_mps(s));
     header[LpsTransOffset+s] = 8'(trans_lps(s));
+    for (int unsigned outcome = 0; outcome < 2; outcome++) begin
+      cost = bin_cost(s, outcome[0]);
+      header[RateCostOffset+4*s+2*outcome] = 8'(cost);
+      header[RateCostOffset+4*s+2*outcome+1] = 8'(cost >> 8);
+    end
+  end
+  for (int unsigned value = 0; value < 2; value++) begin
+    cost = term_cost(value[0]);
+    header[RateTermOffset+2*value] = 8'(cost);
+    header[RateTermOffset+2*value+1] = 8'(cost >> 8);
   end
 endfunction
 

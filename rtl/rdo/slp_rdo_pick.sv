@@ -35,8 +35,10 @@ module slp_rdo_pick
   localparam int unsigned MarkCountW = $clog2(MarkDepth + 1);
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
-  // lambda times R as two partial products over the halves of R
+  // lambda times R from four partial products over the halves of lambda and R
   localparam int unsigned HalfW = RateW / 2;
+  localparam int unsigned LambdaHalfW = LambdaW / 2;
+  localparam int unsigned QuarterW = LambdaHalfW + HalfW;
   localparam int unsigned PartW = LambdaW + HalfW;
   localparam int unsigned ScaleShift = LambdaFracW + CostFracW;
   localparam int unsigned ScaledW = LambdaW + RateW - ScaleShift;
@@ -58,6 +60,14 @@ module slp_rdo_pick
     logic [RateW-1:0] rate;
     logic rate_sat;
   } take_t;
+
+  typedef struct packed {
+    item_t item;
+    logic [DistW-1:0] distortion;
+    logic [RateW-1:0] rate;
+    logic rate_sat;
+    logic [1:0][1:0][QuarterW-1:0] quarter;
+  } partial_t;
 
   typedef struct packed {
     item_t item;
@@ -99,10 +109,12 @@ module slp_rdo_pick
 
   // stages
   logic take_valid_q;
+  logic partial_valid_q;
   logic product_valid_q;
   logic scaled_valid_q;
   logic cost_valid_q;
   take_t take_q;
+  partial_t partial_q;
   product_t product_q;
   scaled_t scaled_q;
   cost_t cost_q;
@@ -186,12 +198,14 @@ module slp_rdo_pick
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       take_valid_q    <= 1'b0;
+      partial_valid_q <= 1'b0;
       product_valid_q <= 1'b0;
       scaled_valid_q  <= 1'b0;
       cost_valid_q    <= 1'b0;
     end else begin
       take_valid_q    <= head_take;
-      product_valid_q <= take_valid_q;
+      partial_valid_q <= take_valid_q;
+      product_valid_q <= partial_valid_q;
       scaled_valid_q  <= product_valid_q;
       cost_valid_q    <= scaled_valid_q;
     end
@@ -213,14 +227,30 @@ module slp_rdo_pick
     end
   end
 
-  // partial products
+  // partial products, indexed by the halves of R and of lambda
   always_ff @(posedge clk_i) begin
-    product_q.item <= take_q.item;
-    product_q.distortion <= take_q.distortion;
-    product_q.rate <= take_q.rate;
-    product_q.rate_sat <= take_q.rate_sat;
-    product_q.part_lo <= take_q.lambda * take_q.rate[HalfW-1:0];
-    product_q.part_hi <= take_q.lambda * take_q.rate[RateW-1:HalfW];
+    partial_q.item <= take_q.item;
+    partial_q.distortion <= take_q.distortion;
+    partial_q.rate <= take_q.rate;
+    partial_q.rate_sat <= take_q.rate_sat;
+    for (int r = 0; r < 2; r++) begin
+      for (int l = 0; l < 2; l++) begin
+        partial_q.quarter[r][l] <= take_q.lambda[l*LambdaHalfW+:LambdaHalfW] *
+            take_q.rate[r*HalfW+:HalfW];
+      end
+    end
+  end
+
+  // lambda times each half of R
+  always_ff @(posedge clk_i) begin
+    product_q.item <= partial_q.item;
+    product_q.distortion <= partial_q.distortion;
+    product_q.rate <= partial_q.rate;
+    product_q.rate_sat <= partial_q.rate_sat;
+    product_q.part_lo <= PartW'(partial_q.quarter[0][0]) +
+        (PartW'(partial_q.quarter[0][1]) << LambdaHalfW);
+    product_q.part_hi <= PartW'(partial_q.quarter[1][0]) +
+        (PartW'(partial_q.quarter[1][1]) << LambdaHalfW);
   end
 
   // The low half of part_lo lies below bit ScaleShift, so it never carries into the
@@ -393,7 +423,7 @@ module slp_rdo_pick
   assign cand_sent_o = own_pop && (own_rsp.kind == RspCandidate);
   assign dec_sent_o = own_pop && (own_rsp.kind == RspDecision);
 
-  assign idle_o = (mark_count == '0) && !take_valid_q && !product_valid_q && !scaled_valid_q &&
+  assign idle_o = (mark_count == '0) && !take_valid_q && !partial_valid_q && !product_valid_q && !scaled_valid_q &&
       !cost_valid_q && (out_count == '0) && !store_cmd_valid_q && !dec_end_q && !best_valid_q;
 
   // handshakes
@@ -480,6 +510,7 @@ module slp_rdo_pick
   int unsigned in_stages;
 
   assign in_stages = 32'(take_valid_q && (take_q.item.kind != MarkDecBegin)) +
+      32'(partial_valid_q && (partial_q.item.kind != MarkDecBegin)) +
       32'(product_valid_q && (product_q.item.kind != MarkDecBegin)) +
       32'(scaled_valid_q && (scaled_q.item.kind != MarkDecBegin)) +
       32'(cost_valid_q && (cost_q.item.kind != MarkDecBegin));

@@ -10,7 +10,7 @@ port in request order and rates from the cost engine, one rate for each
 Cost stages
 -----------
 
-Every mark passes through four register stages in order, whether it carries
+Every mark passes through five register stages in order, whether it carries
 a rate or not, so decision begins and ends stay in step with the candidates
 around them.
 
@@ -24,18 +24,24 @@ around them.
      - The mark at the head of the queue is taken, together with its rate if
        it is a ``MarkCandEnd``. A ``MarkDecBegin`` loads λ, and every
        candidate takes the λ of its decision with it.
+   * - partial
+     - Each 12-bit half of λ is multiplied by each 16-bit half of R, giving
+       four 28-bit partial products.
    * - product
-     - λ (24 bits) is multiplied by each 16-bit half of R, giving two 40-bit
-       partial products.
+     - The partial products of each half of R are added, giving λ times the
+       low and the high half of R as two 40-bit products.
    * - scale
-     - The high partial product is added to the low one shifted right by 16,
-       and the sum is shifted right by 4 more. The sixteen bits dropped from
-       the low product lie below bit 20 of λ·R and cannot carry into the
-       result, so the stage yields floor(λ·R / 2^20) exactly, as 36 bits.
+     - The high product is added to the low one shifted right by 16, and the
+       sum is shifted right by 4 more. The sixteen bits dropped from the low
+       product lie below bit 20 of λ·R and cannot carry into the result, so
+       the stage yields floor(λ·R / 2^20) exactly, as 36 bits.
    * - cost
      - D is added, and J saturates at 2^32 − 1 if the sum does not fit in
        32 bits. ``saturated`` is set if J saturated or the cost engine
        reported R as saturated.
+
+A single 24 x 16 multiplier stage misses the 3.0 ns cycle in ASAP7 by a few
+tens of picoseconds, which is why λ is split as well.
 
 A mark is taken only while the output queue has room for the result it
 makes, counting the results already in the stages. The stages therefore

@@ -181,7 +181,7 @@ module slp_avc_cbf
         drop_q <= 1'b1;
       end
 
-      // consecutive units are alternatives for one macroblock, so nothing is kept between them
+      // consecutive units are alternatives for one macroblock, so every flag comes with the unit
       if (take_unit && NbrFromUnit) begin
         left_flags_q.luma <= nbr_i.left[NbrLuma+:4];
         left_flags_q.dc <= nbr_i.left[NbrLumaDc];
@@ -190,7 +190,10 @@ module slp_avc_cbf
         left_flags_q.chroma_ac[1] <= nbr_i.left[NbrCr+:2];
         above_flags_q <= nbr_i.above;
         unit_q <= unit_i;
-        flags_q <= '0;
+        flags_q.luma <= nbr_i.own.luma;
+        flags_q.dc <= nbr_i.own.dc;
+        flags_q.chroma_dc <= {nbr_i.own.cr_dc, nbr_i.own.cb_dc};
+        flags_q.chroma_ac <= {nbr_i.own.cr_ac, nbr_i.own.cb_ac};
         mb_valid_q <= 1'b1;
       end else if (take_unit) begin
         if (mb_valid_q) begin

@@ -19,5 +19,6 @@ rtl/rdo/slp_rdo_mem.sv
 rtl/rdo/slp_rdo_store.sv
 rtl/rdo/slp_rdo_cost.sv
 rtl/rdo/slp_rdo_pick.sv
+rtl/rdo/slp_rdo_port_queue.sv
 rtl/rdo/slp_rdo_port.sv
 rtl/rdo/slp_rdo.sv

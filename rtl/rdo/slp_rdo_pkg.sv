@@ -168,6 +168,34 @@ package slp_rdo_pkg;
     logic [OverlayW-1:0] overlay;
   } slp_rdo_group_t;
 
+  // source queue of the port: syntax groups, walk blocks and marks in request order
+  typedef enum logic [2:0] {
+    EntrySyntax = 3'd0,
+    EntryBlock = 3'd1,
+    EntryCandEnd = 3'd2,
+    EntryDecBegin = 3'd3,
+    EntryDecEnd = 3'd4
+  } slp_rdo_entry_e;
+
+  typedef struct packed {
+    logic [DecTagW-1:0] tag;
+    logic [LambdaW-1:0] lambda;
+    logic commit;
+    slp_rdo_err_e status;
+  } slp_rdo_dec_info_t;
+
+  // the data of an entry holds a bin group (syntax) or decision fields (marks)
+  localparam int unsigned BinGroupW = $bits(slp_enc_bin_t);
+  localparam int unsigned DecInfoW = $bits(slp_rdo_dec_info_t);
+  localparam int unsigned EntryDataW = (BinGroupW > DecInfoW) ? BinGroupW : DecInfoW;
+
+  typedef struct packed {
+    slp_rdo_entry_e kind;
+    logic last;
+    logic [OverlayW-1:0] overlay;
+    logic [EntryDataW-1:0] data;
+  } slp_rdo_entry_t;
+
   // port to pick, in request order
   typedef enum logic [1:0] {
     MarkDecBegin = 2'd0,

@@ -11,5 +11,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/slp_cabac_*.sv" -match "*'stall_caus
 // slp_rdo leaves open the walks' done flag and count, which its port does not use, and the
 // H.264 walk's line buffer request, because the unit item carries the neighbor flags
 lint_off -rule PINCONNECTEMPTY -file "*rtl/rdo/slp_rdo.sv"
-// the port's stall cause leaves slp_rdo only for the testbench's throughput probe
+// the port's stall cause has no load in slp_rdo; only a testbench reads it
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rdo/slp_rdo.sv" -match "*'stall_cause'*"

@@ -57,6 +57,28 @@ Units
      - the CABAC encoder walks, from the same files; ``slp_avc_enc`` takes
        its neighbor flags from the unit with parameter ``NbrFromUnit``
 
+Top level
+---------
+
+``slp_rdo`` releases the pin reset through one ``slp_rst_sync``, and every
+unit and both walks run on the synchronized reset. The top adds little
+logic of its own:
+
+* The request stream is held while a table load runs or the cost engine
+  builds its rows (``loading_o`` of the memory unit or ``tbl_busy_o`` of the
+  cost engine). The top gates the port's ``req_valid_i`` and
+  ``req_ready_o`` with these, because the port has no input for them.
+* ``rsp_taken_i`` of the port is the handshake of the block's result
+  stream.
+* ``STATUS.BUSY`` is high while the port, the cost engine, the pick unit,
+  the memory unit or a walk is not idle.
+* ``slp_avc_enc`` runs with ``NbrFromUnit`` set and takes the unit item's
+  flags on ``nbr_i``. Its line buffer ports are tied off.
+* The port counts blocks by the walks' ``done_valid_o`` alone, so
+  ``done_cbf_o`` and ``done_sb_count_o`` of both walks are left open.
+* The port's stall cause (``stall_cause``) has no load in the block. It is
+  there for a testbench to read by hierarchy.
+
 Overlays
 --------
 

@@ -26,6 +26,13 @@ package slp_rdo_tb_pkg;
   // random reserved bits in every payload, which the design must ignore
   bit payload_noise = 0;
 
+  // test modules bind themselves into tb_rdo; each looks at the name once the run starts
+  string rdo_test_name = "";
+  bit rdo_test_go = 0;
+  int unsigned rdo_test_modules = 0;
+  int unsigned rdo_test_claims = 0;
+  int unsigned rdo_test_done = 0;
+
   // the model that the result monitor checks against
   slp_rdo_model rdo_model;
   longint unsigned results_checked = 0;

@@ -155,13 +155,13 @@ module slp_rdo_mem
   logic save_start;
 
   // commands one at a time; a save needs the write buffer unless the bus has hung
-  assign cmd_ready_o = (front_q == FrontIdle) && (rsp_count < RspCountW'(RspDepth)) &&
+  assign cmd_ready_o = live_q && (front_q == FrontIdle) && (rsp_count < RspCountW'(RspDepth)) &&
       (hang_q || wr_free);
   assign cmd_take = cmd_valid_i && cmd_ready_o;
   assign reads = (cmd_i.source != SrcKeep);
 
   // the registers pass on a load only while the block is idle, so this refusal is a backstop
-  assign load_ok = (front_q == FrontIdle) && (rsp_count == '0) && !cmd_valid_i && !hang_q;
+  assign load_ok = live_q && (front_q == FrontIdle) && (rsp_count == '0) && !cmd_valid_i && !hang_q;
   assign load_take = tbl_load_i && load_ok;
 
   // initial-state block of the setup, or the saved set

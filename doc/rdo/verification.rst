@@ -16,34 +16,67 @@ Testbench
 
 The testbench is module-based SystemVerilog with tasks and runs in the
 simulator and in Verilator, with assertions on and from random register
-contents, as the CABAC testbench does.
+contents, as the CABAC testbench does. ``tb_rdo`` is the top level. A test
+is chosen with ``+TEST=<name>`` and seeded with ``+SEED=<n>``, and it ends
+with ``PASS <name>`` or ``FAIL <name>: <first error>``.
 
 .. list-table::
    :header-rows: 1
    :widths: 25 75
 
-   * - Part
+   * - Module
      - Role
-   * - top level
-     - ``slp_rdo``, the AXI4 memory model and the APB4 host of the CABAC
-       testbench, a request driver and a result monitor; the pin reset of
-       the design resets the memory model and the request driver with it
-   * - request driver
-     - plays item lists on the request stream with random gaps, and can
-       hold the stream or present an item in a given cycle
-   * - result monitor
-     - takes results with random or held ``rsp_ready_i`` and compares each,
-       in order, with the result list that the model gives for the items
-       sent
-   * - cost model
-     - ``slp_model_rdo``: framing, candidate and memory-side errors, R, J,
-       best candidate, commit, base, saves and setups, register counters
-       and the first-error capture, from the same table image as the
-       design
-   * - environment tasks
-     - table image and cost rows in memory, table load, setups, saves,
-       decisions built from bins, H.264 units and residual blocks with
-       their records, register reads against the model
+   * - ``tb_rdo``
+     - ``slp_rdo``, the AXI4 memory model (``slp_tb_axi_mem``) and the APB4
+       host (``slp_tb_apb_host``) of the CABAC testbench, the request driver,
+       the result monitor and the environment. The pin reset resets the
+       memory model and both streams with the design. It checks that the
+       outputs stay low in reset and for two cycles after it, the AXI IDs,
+       AxCACHE, AxPROT and WSTRB, and ends a run at its cycle limit
+       (``+CYCLES``) or after 200,000 cycles without an item taken or a
+       result while results are owed.
+   * - ``slp_rdo_tb_req``
+     - plays request items from a queue with random gaps, or held for
+       stretches like the bus channels; it drops its queue in reset.
+   * - ``slp_rdo_tb_rsp``
+     - takes results with random ``rsp_ready_i`` and stretches of it held
+       low, checks that a result stays unchanged until it is taken, and
+       compares every result in order with the model's expected list.
+   * - ``slp_rdo_tb_env``
+     - the host: the table image in memory and its load, items sent to the
+       model and the request driver together (``send``), waiting for every
+       result (``drain``), setups, saves, sets written into memory
+       (``put_set``) and compared with an expected set (``check_set``),
+       random decisions, and the registers compared with the model
+       (``check_registers``).
+   * - ``slp_rdo_tb_pkg``
+     - stream settings, the translation of model items into request
+       payloads (with random values in the bits that a payload does not
+       name when a test asks for it), and the candidate generator, which
+       builds each candidate both as items and as a job script of the
+       CABAC encoder model.
+
+The cost model (``slp_rdo_model`` in the reference model package) gives the
+expected results of every item when the item is sent, so the expected list
+is complete before the design answers. A candidate's bins come from the
+model's encoder walks, and the chain, partition and wavefront tests also
+code the winning candidates with the CABAC encoder model and compare its
+states with the sets that ``slp_rdo`` saves. Register checks accept any
+bin count between the bins of clean candidates and that figure plus every
+bin of the candidates that ended with an error.
+
+Each test module binds itself into ``tb_rdo`` from its own file, waits for
+the run to start and claims the test name in its ``run`` task, so a module
+is added without a change to the top level. A run whose name no module
+claims, or that two modules claim, fails. Each test module has a make
+fragment in ``dv/rdo/tests/`` that adds its file to ``RDO_TEST_FILES`` and
+its tests to ``RDO_TESTS``. ``make rdo-model-check`` runs the model's own
+check (single-bin costs against the image, the bins of random candidates
+against the CABAC encoder and decoder models, the neighbor flags of H.264
+units against a real row of macroblocks, and R independence).
+``make rdo-ci`` runs it and every test of the list in the simulator, with
+results in ``build/rdo/sim/<test>.res``, and ``make rdo-vl`` runs the list
+in Verilator under ``build/rdo/vl/``.
 
 Tests
 -----

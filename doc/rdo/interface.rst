@@ -487,7 +487,7 @@ except during reset. Counters saturate at 2^32 − 1 and are cleared by
      - ``BUS_TIMEOUT``
      - RW
      - 65536
-     - cycles a burst may stay outstanding
+     - cycles a burst may stay outstanding; 0 turns the check off
    * - 0x020
      - ``FIRST_ERROR``
      - RO, W1C

@@ -17,6 +17,7 @@ rtl/rdo/slp_rdo_mem_age.sv
 rtl/rdo/slp_rdo_mem_wr.sv
 rtl/rdo/slp_rdo_mem.sv
 rtl/rdo/slp_rdo_store.sv
+rtl/rdo/slp_rdo_cost_rows.sv
 rtl/rdo/slp_rdo_cost.sv
 rtl/rdo/slp_rdo_pick.sv
 rtl/rdo/slp_rdo_port_queue.sv

@@ -1,6 +1,7 @@
 `verilator_config
 // package constants serve both variants and the testbench, so each build leaves some unused
 lint_off -rule UNUSEDPARAM -file "*slp_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*slp_rdo_pkg.sv"
 // assertion disable conditions sample the asynchronous reset; no logic does
 lint_off -rule SYNCASYNCNET
 // each variant leaves open the core's stream ready of the other variant, and the encoder

@@ -164,11 +164,13 @@ Port and memory unit (``slp_rdo_cmd_t``)
     command to the cycle its result is taken.
 
 Result order
-    The pick unit lets its own results into its output queue only while
-    ``mem_rsp_pending_i`` is low, and the memory unit's result bypasses the
-    queue. Because the port issues a command only once every earlier result
-    has been taken at the block's output (``rsp_taken_i``), the queue is
-    empty whenever a memory result is pending, and request order holds.
+    The memory unit's result bypasses the pick unit's output queue and
+    leaves whenever it is valid. The queue's head leaves only while
+    ``mem_rsp_pending_i`` is low. Because the port issues a command only
+    once every earlier result has been taken at the block's output
+    (``rsp_taken_i``), everything in the queue while a memory result is
+    pending is later in request order, so the order holds, and later
+    decisions keep running until the queue is full.
 
 Decisions
     The pick unit pulses ``dec_done_o`` once a decision's result is queued

@@ -81,13 +81,67 @@ in Verilator under ``build/rdo/vl/``.
 Tests
 -----
 
-Functional tests check costs, decisions and the base. Their list is kept
-with the testbench, in the test list of ``dv/rdo.mk``.
+Functional tests check costs, decisions and the base.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``rdo_smoke``
+     - the ID register, one decision of each standard, a save and the
+       registers
+     - rate and cost
+   * - ``rdo_single_bins``
+     - every state and outcome as a one-bin candidate
+     - rate and cost
+   * - ``rdo_bypass_term``
+     - bypass counts 1 to 16 and both terminate values, alone and mixed
+       with regular bins
+     - rate and cost
+   * - ``rdo_same_ctx``
+     - runs of bins on one context, and dense blocks whose flags share a
+       context, with no gap between items
+     - two bins of one group
+   * - ``rdo_rd1``
+     - a one-group candidate followed by a candidate on the same context,
+       inside a decision and across decisions that commit and that do not
+     - RD1
+   * - ``rdo_random``
+     - random decisions of both standards with every block size, scan and
+       category, random commits and setups, and noise in unused payload
+       bits
+     - rate and cost
+   * - ``rdo_avc_neighbors``
+     - H.264 units whose left and above flags differ, with own flags from
+       earlier decisions
+     - RD4
+   * - ``rdo_backpressure``
+     - results held for long stretches, a slow bus, and saves and setups
+       among decisions
+     - result order
+   * - ``rdo_chain_hevc``, ``rdo_chain_avc``
+     - chains of committed decisions, with the base read back through saves
+       and compared with the CABAC encoder model's states
+     - commit and merge
+   * - ``rdo_partition``
+     - a 32x32 CU unsplit against four 16x16 CUs through saves and setups
+     - RD2
+   * - ``rdo_wavefront``
+     - wavefront rows run by ``slp_rdo`` alone, each from the set saved after
+       the second CTU of the row above
+     - RD5
+   * - ``rdo_perf``
+     - H.265 16x16 and 32x32 candidates at QP 22 statistics with 100-cycle
+       memory; bins per cycle, cycles between candidates and stall causes
+     - throughput
 
 The tests below check errors, framing, resets and the exchange of sets with
 ``slp_cabac_enc``. Each error is followed by a clean decision whose results
 equal the model's, so every test also shows that the error cost at most the
-decision it fell in.
+decision it fell in. A test also fails on any assertion of the design.
 
 .. list-table::
    :header-rows: 1
@@ -112,7 +166,9 @@ decision it fell in.
        of a decision; results, statuses and commits from the model
      - RD3, framing table
    * - ``rdo_err_candidate``
-     - a decision begun with the tables invalid and with the base invalid;
+     - a decision with no candidate and one whose every candidate fails
+       (``RdoErrNoValid``); a decision begun with the tables invalid and with
+       the base invalid;
        contexts 399 and 155 and 511 in each standard; bypass counts 0 and
        17 to 31; residual items with every field out of range; an H.264
        residual item before the candidate's first unit
@@ -138,10 +194,12 @@ decision it fell in.
        (rejected, tables kept)
      - memory-side errors table
    * - ``rdo_err_bus_timeout``
-     - a set read and a save write that memory never answers; the result
-       ``RdoErrBusTimeout``, ``BUS_HANG`` in status and interrupt, then
+     - a save write, a set read and a table load that memory never answers,
+       with ``BUS_TIMEOUT`` at 400; the result ``RdoErrBusTimeout`` or
+       ``TABLE_ERROR``, ``BUS_HANG`` in status, interrupt and ``irq_o``, then
        setups that read and saves answered without a bus access, a
-       rejected table load, and the pin reset that clears the hang
+       ``SrcKeep`` setup and a decision that still run, a rejected table
+       load, and the pin reset that clears the hang
      - memory-side errors table
    * - ``rdo_err_counters``
      - ``FIRST_ERROR`` code and tag over a sequence of errors, its clear
@@ -149,9 +207,11 @@ decision it fell in.
        ``CANDIDATE_COUNT`` and the three bin counters against the model,
        and ``COUNT_CLEAR``
      - registers
-   * - ``rdo_backpressure``
-     - the result stream held until the request stream stops, then
-       released in random stretches; every result equals the model's
+   * - ``rdo_result_hold``
+     - 40 decisions of six one-bin candidates with the result stream held
+       until the request stream stops with items left, ``req_ready_o`` low
+       and ``STATUS.BUSY`` set, then released in random stretches; every
+       result equals the model's
      - concurrent events table
    * - ``rdo_save_setup``
      - a save and a setup from the same address with the save's write
@@ -159,26 +219,39 @@ decision it fell in.
        and its decision is costed from the saved set
      - concurrent events table, RD2
    * - ``rdo_reset_decision``, ``rdo_reset_load``, ``rdo_reset_save``
-     - the pin reset in mid-decision, in mid-table load and in mid-save,
-       with the memory model reset with it; outputs low in reset and for two
-       cycles after it, reset values of every register, an APB read and a
-       request presented in the first cycle after reset that wait and then
-       complete, and a clean decision after a new table load
+     - three pin resets each in mid-decision, in mid-table load and in
+       mid-save, with the memory model and both streams reset with it;
+       outputs low in reset and for two cycles after it, an APB read of
+       ``ID`` and a setup presented in the first cycle after reset that wait
+       until the third and then complete (the setup answers
+       ``RdoErrTables``), every register at its reset value apart from that
+       error, and a clean decision after a new table load
      - reset section
    * - ``rdo_cross``
-     - a set saved by ``slp_rdo`` that starts a ``slp_cabac_enc`` job, and a
-       snapshot of ``slp_cabac_enc`` that a ``slp_rdo`` setup restores, over
-       one memory image; the encoder's bytes and set and the candidates'
-       costs from the model
+     - ``slp_rdo`` and ``slp_cabac_enc`` in a top level of their own
+       (``tb_rdo_cross``) over one memory model, which the test hands to one
+       block at a time with the bus idle because both read sets with ID 1
+       and write them with ID 11. In each standard, and once more in H.265,
+       ``slp_rdo`` commits two decisions and saves its base, an encoder job
+       of syntax bins starts from that set and takes a wavefront snapshot,
+       and ``slp_rdo`` restores the snapshot, commits a decision and saves
+       again. Checked are both saved sets of ``slp_rdo`` against the cost
+       model, the encoder's completion record, slice bytes and snapshot
+       against the CABAC encoder model started from the cost model's base,
+       and the candidates costed from the encoder model's snapshot
      - RD5
 
 Running the tests
 -----------------
 
-``dv/rdo.mk`` is included by the top-level Makefile and runs every test of
-its list in the simulator under ``make test``. The error, reset and
-cross-block tests are added to that list by ``dv/rdo/tests/err.mk``.
-``BUILD=<folder>`` moves the results and logs.
+``make rdo-ci`` (part of ``make test``) runs every test of the list in the
+simulator and ``make rdo-vl`` in Verilator. The error, reset and
+cross-block tests are added to the list by ``dv/rdo/tests/err.mk``, which
+also holds the rules of ``rdo_cross``: its file list is the encoder's and
+``slp_rdo``'s with each file once, and Verilator builds it as a binary of its
+own under ``build/rdo/vl-cross/``. One test runs with ``make
+build/rdo/sim/<test>.res``, and ``BUILD=<folder>`` moves the results and
+logs.
 
 Cover points
 ------------
@@ -198,13 +271,14 @@ Each cover point is reached by the test named beside it.
      - the error tests
    * - all three overlays claimed, and a candidate begin that waits for an
        overlay
-     - ``rdo_backpressure``
+     - ``rdo_result_hold`` (one-bin candidates back to back), not visible
+       at the ports
    * - a committed merge, and a commit withheld by an error
      - ``rdo_err_framing``, ``rdo_err_stray``
    * - a save and then a setup on one address
      - ``rdo_save_setup``
    * - result backpressure with the result queue full
-     - ``rdo_backpressure``
+     - ``rdo_result_hold``
    * - a bus timeout on a read and on a write
      - ``rdo_err_bus_timeout``
    * - every item op inside and outside decisions and candidates
@@ -220,17 +294,14 @@ Design review rows
    * - Row
      - Covered by
    * - RD1
-     - a one-group candidate followed by a candidate on the same context,
-       inside a decision and across a decision that does not commit
-       (functional tests)
+     - ``rdo_rd1``
    * - RD2
-     - a partition search through saves and loads (functional tests), and
-       ``rdo_save_setup``
+     - ``rdo_partition`` and ``rdo_save_setup``
    * - RD3
      - ``rdo_err_stray`` and ``rdo_err_framing``, each error followed by a
        clean decision equal to the model's
    * - RD4
-     - random H.264 units with asymmetric neighbor flags (functional tests)
+     - ``rdo_avc_neighbors``
    * - RD5
-     - a wavefront sequence run by ``slp_rdo`` alone (functional tests), and
-       ``rdo_cross`` for sets exchanged with ``slp_cabac_enc``
+     - ``rdo_wavefront`` for ``slp_rdo`` alone, and ``rdo_cross`` for sets
+       exchanged with ``slp_cabac_enc``

@@ -341,8 +341,26 @@ module slp_rdo_test_err;
       with_clean((round == 0) ? StdHevc : StdAvc, list);
     end
 
-    // bypass counts of 0 and above 16, then items that must be dropped up to the end
+    // decisions without a valid candidate: none at all, and only failed ones
     setup(StdHevc);
+    list.delete();
+    list.push_back(dec_begin());
+    list.push_back(slp_rdo_item::dec_end());
+    list.push_back(dec_begin());
+    for (int unsigned k = 0; k < 2; k++) begin
+      list.push_back(slp_rdo_item::cand_begin(gen().below(1000)));
+      list.push_back(slp_rdo_item::regular(HevcNumCtx + k, 1));
+      list.push_back(slp_rdo_item::cand_end());
+    end
+    list.push_back(slp_rdo_item::dec_end());
+    tb_rdo.u_env.host.send(list);
+    check(model_status(0) == RdoCodeNoValid && model_status(3) == RdoCodeNoValid, $sformatf(
+          "test construction: decisions without a valid candidate give %s and %s",
+          model_status(3).name(), model_status(0).name()));
+    list.delete();
+    with_clean(StdHevc, list);
+
+    // bypass counts of 0 and above 16, then items that must be dropped up to the end
     bad_counts = '{0, 17, 31};
     foreach (bad_counts[i]) begin
       list.delete();

@@ -150,7 +150,10 @@ module slp_rdo_test_reset;
         do @(posedge tb_rdo.clk_i); while (tb_rdo.req_ready !== 1'b1 && cycle < rise + 5000);
         taken = cycle;
 
-        // release after the edge that took the item, so the block sees it valid there
+        // Drop valid after the edge that took the item, and release only then: a released
+        // variable may keep its forced value until its driver changes.
+        @(negedge tb_rdo.clk_i);
+        force tb_rdo.req_valid = 1'b0;
         @(negedge tb_rdo.clk_i);
         release tb_rdo.req_valid;
         release tb_rdo.req;

@@ -119,6 +119,7 @@ module slp_rdo_port
   logic dropping;
   logic records_due;
   logic rearm;
+  logic awake_q;
   logic take;
   logic stray;
   logic push;
@@ -233,6 +234,16 @@ module slp_rdo_port
     end
   end
 
+  // The decode is combinational and sees an empty queue in reset, so taking items waits for
+  // the first cycle after it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awake_q <= 1'b0;
+    end else begin
+      awake_q <= 1'b1;
+    end
+  end
+
   // item decode
   always_comb begin
     take = 1'b0;
@@ -256,7 +267,7 @@ module slp_rdo_port
     take_block = 1'b0;
     wait_command = 1'b0;
     wait_overlay = 1'b0;
-    if (req_valid_i && !rearm && !mem_hold_i) begin
+    if (req_valid_i && awake_q && !rearm && !mem_hold_i) begin
       unique case (op)
         ItemSetup, ItemSave, ItemDecBegin: begin
           if (cand_open_q) begin

@@ -55,6 +55,16 @@ module slp_rdo_regs
   logic [CountW-1:0] regular_count_q;
   logic [CountW-1:0] bypass_count_q;
   logic [CountW-1:0] term_count_q;
+  logic tbl_done_q;
+  logic tbl_error_q;
+  logic load_refused_q;
+  slp_rdo_err_ev_t mem_err_q;
+  slp_rdo_err_ev_t port_err_q;
+  slp_rdo_err_ev_t pick_err_q;
+  logic decision_q;
+  logic candidate_q;
+  slp_rdo_bins_t bins_q;
+  logic count_clear_q;
 
   logic access;
   logic write;
@@ -120,17 +130,45 @@ module slp_rdo_regs
   assign count_clear = ctrl_write && pwdata_i[RdoCtrlCountClear];
   assign first_clear = write && (paddr_i == RdoRegFirstError) && pwdata_i[RdoFirstErrorValid];
 
+  // events and the counter clear are registered first, so no input path reaches the capture or
+  // the counter adders. both move by one cycle and keep their order to each other.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tbl_done_q <= 1'b0;
+      tbl_error_q <= 1'b0;
+      load_refused_q <= 1'b0;
+      mem_err_q <= '0;
+      port_err_q <= '0;
+      pick_err_q <= '0;
+      decision_q <= 1'b0;
+      candidate_q <= 1'b0;
+      bins_q <= '0;
+      count_clear_q <= 1'b0;
+    end else begin
+      tbl_done_q <= tbl_done_i;
+      tbl_error_q <= tbl_error_i;
+      load_refused_q <= load_refused;
+      mem_err_q <= mem_err_i;
+      port_err_q <= port_err_i;
+      pick_err_q <= pick_err_i;
+      decision_q <= decision_i;
+      candidate_q <= candidate_i;
+      bins_q <= bins_i;
+      count_clear_q <= count_clear;
+    end
+  end
+
   // interrupt causes; a set in the cycle of its clear wins
-  assign table_event.valid = tbl_error_i || load_refused;
-  assign table_event.code = RdoErrTableLoad;
-  assign table_event.tag = '0;
+  assign table_event.valid = tbl_error_q || load_refused_q;
+  assign table_event.code  = RdoErrTableLoad;
+  assign table_event.tag   = '0;
 
   always_comb begin
     irq_set = '0;
-    irq_set[RdoIrqTableDone] = tbl_done_i;
+    irq_set[RdoIrqTableDone] = tbl_done_q;
     irq_set[RdoIrqTableError] = table_event.valid;
-    irq_set[RdoIrqError] = table_event.valid || mem_err_i.valid || port_err_i.valid ||
-        pick_err_i.valid;
+    irq_set[RdoIrqError] = table_event.valid || mem_err_q.valid || port_err_q.valid ||
+        pick_err_q.valid;
     irq_set[RdoIrqBusHang] = bus_hang_i && !hang_seen_q;
   end
 
@@ -168,12 +206,12 @@ module slp_rdo_regs
 
   // first error, in the order table, memory unit, port, pick
   always_comb begin
-    first_event = pick_err_i;
-    if (port_err_i.valid) begin
-      first_event = port_err_i;
+    first_event = pick_err_q;
+    if (port_err_q.valid) begin
+      first_event = port_err_q;
     end
-    if (mem_err_i.valid) begin
-      first_event = mem_err_i;
+    if (mem_err_q.valid) begin
+      first_event = mem_err_q;
     end
     if (table_event.valid) begin
       first_event = table_event;
@@ -204,8 +242,8 @@ module slp_rdo_regs
     return sum[CountW] ? '1 : sum[CountW-1:0];
   endfunction
 
-  assign error_events = EventW'(tbl_error_i) + EventW'(load_refused) + EventW'(mem_err_i.valid) +
-      EventW'(port_err_i.valid) + EventW'(pick_err_i.valid);
+  assign error_events = EventW'(tbl_error_q) + EventW'(load_refused_q) + EventW'(mem_err_q.valid) +
+      EventW'(port_err_q.valid) + EventW'(pick_err_q.valid);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -216,12 +254,12 @@ module slp_rdo_regs
       bypass_count_q <= '0;
       term_count_q <= '0;
     end else begin
-      error_count_q <= count_next(error_count_q, count_clear, CountW'(error_events));
-      decision_count_q <= count_next(decision_count_q, count_clear, CountW'(decision_i));
-      candidate_count_q <= count_next(candidate_count_q, count_clear, CountW'(candidate_i));
-      regular_count_q <= count_next(regular_count_q, count_clear, CountW'(bins_i.regular));
-      bypass_count_q <= count_next(bypass_count_q, count_clear, CountW'(bins_i.bypass));
-      term_count_q <= count_next(term_count_q, count_clear, CountW'(bins_i.terminate));
+      error_count_q <= count_next(error_count_q, count_clear_q, CountW'(error_events));
+      decision_count_q <= count_next(decision_count_q, count_clear_q, CountW'(decision_q));
+      candidate_count_q <= count_next(candidate_count_q, count_clear_q, CountW'(candidate_q));
+      regular_count_q <= count_next(regular_count_q, count_clear_q, CountW'(bins_q.regular));
+      bypass_count_q <= count_next(bypass_count_q, count_clear_q, CountW'(bins_q.bypass));
+      term_count_q <= count_next(term_count_q, count_clear_q, CountW'(bins_q.terminate));
     end
   end
 

@@ -106,6 +106,13 @@ module tb_rdo_regs;
   logic [31:0] m_count[6];
   logic m_hang_prev;
 
+  // events and the counter clear of the previous cycle, which the registers apply now
+  logic [2:0] p_set;
+  slp_rdo_err_ev_t p_first;
+  int unsigned p_events;
+  bit p_clear;
+  int unsigned p_inc[6];
+
   function automatic int unsigned rand32();
     rng = rng ^ (rng << 13);
     rng = rng ^ (rng >> 17);
@@ -132,6 +139,11 @@ module tb_rdo_regs;
     m_first_tag = '0;
     for (int i = 0; i < 6; i++) m_count[i] = '0;
     m_hang_prev = 1'b0;
+    p_set = '0;
+    p_first = '0;
+    p_events = 0;
+    p_clear = 1'b0;
+    for (int i = 0; i < 6; i++) p_inc[i] = 0;
   endfunction
 
   function automatic bit listed(logic [11:0] a);
@@ -209,7 +221,6 @@ module tb_rdo_regs;
       set[0] = tbl_done_i;
       set[1] = tbl_error_i || refused;
       set[2] = tbl_error_i || refused || mem_err_i.valid || port_err_i.valid || pick_err_i.valid;
-      set[3] = bus_hang_i && !m_hang_prev;
       irq_clear = (write && paddr_i == 12'h00C) ? pwdata_i[3:0] : 4'b0;
 
       // first error: table, memory unit, port, pick
@@ -221,24 +232,29 @@ module tb_rdo_regs;
       events = int'(tbl_error_i) + int'(refused) + int'(mem_err_i.valid) +
           int'(port_err_i.valid) + int'(pick_err_i.valid);
 
-      // register updates
-      m_irq = (m_irq & ~irq_clear) | set;
+      // register updates: events and the counter clear a cycle late, host clears at once
+      m_irq = (m_irq & ~irq_clear) | {bus_hang_i && !m_hang_prev, p_set};
       m_hang_prev = bus_hang_i;
-      if (first.valid && (!m_first_valid || first_clear)) begin
+      if (p_first.valid && (!m_first_valid || first_clear)) begin
         m_first_valid = 1'b1;
-        m_first_code = first.code;
-        m_first_tag = first.tag;
+        m_first_code = p_first.code;
+        m_first_tag = p_first.tag;
       end else if (first_clear) begin
         m_first_valid = 1'b0;
         m_first_code = '0;
         m_first_tag = '0;
       end
-      m_count[0] = add_sat(m_count[0], clear, events);
-      m_count[1] = add_sat(m_count[1], clear, int'(decision_i));
-      m_count[2] = add_sat(m_count[2], clear, int'(candidate_i));
-      m_count[3] = add_sat(m_count[3], clear, int'(bins_i.regular));
-      m_count[4] = add_sat(m_count[4], clear, int'(bins_i.bypass));
-      m_count[5] = add_sat(m_count[5], clear, int'(bins_i.terminate));
+      m_count[0] = add_sat(m_count[0], p_clear, p_events);
+      for (int i = 1; i < 6; i++) m_count[i] = add_sat(m_count[i], p_clear, p_inc[i]);
+      p_set = set[2:0];
+      p_first = first;
+      p_events = events;
+      p_clear = clear;
+      p_inc[1] = int'(decision_i);
+      p_inc[2] = int'(candidate_i);
+      p_inc[3] = int'(bins_i.regular);
+      p_inc[4] = int'(bins_i.bypass);
+      p_inc[5] = int'(bins_i.terminate);
       if (write) begin
         case (paddr_i)
           12'h010: m_enable = pwdata_i[3:0];

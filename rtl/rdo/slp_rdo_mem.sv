@@ -95,6 +95,9 @@ module slp_rdo_mem
 
   front_e front_q;
   logic live_q;
+  logic cmd_valid_q;
+  slp_rdo_cmd_t cmd_q;
+  logic [BeatAddrW-1:0] cmd_base_q;
   logic hang_q;
   logic base_valid_q;
   logic tbl_start_q;
@@ -121,6 +124,8 @@ module slp_rdo_mem
   logic rd_expired;
   logic wr_expired;
   logic cmd_take;
+  logic cmd_start;
+  logic cmd_bus;
   logic load_ok;
   logic load_take;
   logic reads;
@@ -155,26 +160,44 @@ module slp_rdo_mem
   logic save_start;
 
   // commands one at a time; a save needs the write buffer unless the bus has hung
-  assign cmd_ready_o = live_q && (front_q == FrontIdle) && (rsp_count < RspCountW'(RspDepth)) &&
-      (hang_q || wr_free);
+  assign cmd_ready_o = live_q && !cmd_valid_q && (front_q == FrontIdle) &&
+      (rsp_count < RspCountW'(RspDepth)) && (hang_q || wr_free);
   assign cmd_take = cmd_valid_i && cmd_ready_o;
-  assign reads = (cmd_i.source != SrcKeep);
+
+  // a taken command is carried out from its register in the next cycle, so nothing but the
+  // register itself sees cmd_i. one taken with a load waits for the load to end.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_q <= 1'b0;
+      cmd_q <= '0;
+      cmd_base_q <= '0;
+    end else if (cmd_take) begin
+      cmd_valid_q <= 1'b1;
+      cmd_q <= cmd_i;
+      cmd_base_q <= table_base_i[AddrW-1:4];
+    end else if (cmd_start) begin
+      cmd_valid_q <= 1'b0;
+    end
+  end
+
+  assign cmd_start = cmd_valid_q && (front_q == FrontIdle);
+  assign reads = (cmd_q.source != SrcKeep);
 
   // the registers pass on a load only while the block is idle, so this refusal is a backstop
-  assign load_ok = live_q && (front_q == FrontIdle) && (rsp_count == '0) && !cmd_valid_i && !hang_q;
+  assign load_ok = live_q && (front_q == FrontIdle) && (rsp_count == '0) && !cmd_valid_q && !hang_q;
   assign load_take = tbl_load_i && load_ok;
 
   // initial-state block of the setup, or the saved set
-  assign init_block = {cmd_i.standard[0], cmd_i.init_type, cmd_i.slice_qp};
-  assign init_beat = table_base_i[AddrW-1:4] + BeatAddrW'({10'(init_block) + 10'd2, 5'b0});
+  assign init_block = {cmd_q.standard[0], cmd_q.init_type, cmd_q.slice_qp};
+  assign init_beat = cmd_base_q + BeatAddrW'({10'(init_block) + 10'd2, 5'b0});
 
   assign hang_now = hang_q || rd_expired || wr_expired;
 
   // a setup that reads and a save of a valid base go to the bus, the rest answer at once
-  assign setup_start = cmd_take && (cmd_i.err == RdoOk) && !hang_q && (cmd_i.kind == CmdSetup) &&
-      reads;
-  assign save_start = cmd_take && (cmd_i.err == RdoOk) && !hang_q && (cmd_i.kind == CmdSave) &&
-      base_valid_q;
+  assign cmd_bus = cmd_valid_q && (cmd_q.err == RdoOk) && !hang_q &&
+      ((cmd_q.kind == CmdSetup) ? reads : base_valid_q);
+  assign setup_start = cmd_start && cmd_bus && (cmd_q.kind == CmdSetup);
+  assign save_start = cmd_start && cmd_bus && (cmd_q.kind == CmdSave);
 
   // front sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -288,8 +311,8 @@ module slp_rdo_mem
         rd_expect_q <= ReadCountW'(RdoTableBeats);
         rd_index_q  <= '0;
         rd_error_q  <= 1'b0;
-      end else if (cmd_take) begin
-        rd_addr_q   <= (cmd_i.source == SrcInit) ? init_beat : cmd_i.addr[AddrW-1:4];
+      end else if (setup_start) begin
+        rd_addr_q   <= (cmd_q.source == SrcInit) ? init_beat : cmd_q.addr[AddrW-1:4];
         rd_left_q   <= ReadCountW'(SetBeats);
         rd_expect_q <= ReadCountW'(SetBeats);
         rd_index_q  <= '0;
@@ -378,14 +401,14 @@ module slp_rdo_mem
   // results, in command order
   always_comb begin
     push = 1'b0;
-    push_entry.kind = (cmd_i.kind == CmdSave) ? RspSave : RspSetup;
+    push_entry.kind = (cmd_q.kind == CmdSave) ? RspSave : RspSetup;
     push_entry.status = RdoOk;
     push_entry.tracked = 1'b0;
-    if (cmd_take && !setup_start && !save_start) begin
+    if (cmd_start && !cmd_bus) begin
       push = 1'b1;
-      if (cmd_i.err != RdoOk) begin
-        push_entry.status = cmd_i.err;
-      end else if (cmd_i.kind == CmdSetup && !reads) begin
+      if (cmd_q.err != RdoOk) begin
+        push_entry.status = cmd_q.err;
+      end else if (cmd_q.kind == CmdSetup && !reads) begin
         push_entry.status = RdoOk;
       end else if (hang_q) begin
         push_entry.status = RdoErrBusTimeout;
@@ -478,7 +501,7 @@ module slp_rdo_mem
       .hang_i         (hang_q),
       .bus_timeout_i  (bus_timeout_i),
       .save_i         (save_start),
-      .save_addr_i    (cmd_i.addr),
+      .save_addr_i    (cmd_q.addr),
       .free_o         (wr_free),
       .copy_done_o    (wr_copy_done),
       .base_rd_index_o(base_rd_index_o),
@@ -521,12 +544,14 @@ module slp_rdo_mem
   assign axi_rready_o = live_q;
 
   // status
-  assign mem_hold_o = (front_q == FrontWait) || (front_q == FrontRead) || (front_q == FrontCopy);
-  assign mem_rsp_pending_o = mem_hold_o || (rsp_count != '0);
+  assign mem_hold_o = cmd_bus || (front_q == FrontWait) || (front_q == FrontRead) ||
+      (front_q == FrontCopy);
+  assign mem_rsp_pending_o = cmd_valid_q || mem_hold_o || (rsp_count != '0);
   assign base_valid_o = base_valid_q;
   assign bus_hang_o = hang_q;
   assign err_o = err_q;
-  assign idle_o = (front_q == FrontIdle) && (rsp_count == '0) && (hang_q || (wr_idle && rd_empty));
+  assign idle_o = (front_q == FrontIdle) && !cmd_valid_q && (rsp_count == '0) &&
+      (hang_q || (wr_idle && rd_empty));
 
   logic [3:0] unused_base;
   logic [AxiIdW-1:0] unused_rid;
@@ -545,7 +570,8 @@ module slp_rdo_mem
   `SLP_ASSERT(r_expected, r_valid_q && !hang_q |-> rd_expect_q != '0)
   `SLP_ASSERT(ar_in_page, axi_arvalid_o |-> ({1'b0, axi_araddr_o[11:4]} + 9'(axi_arlen_o) < 9'd256))
   `SLP_ASSERT(ar_room, ar_load |-> !rd_full)
-  `SLP_ASSERT(save_aligned, save_start |-> cmd_i.addr[SavedAlignBits-1:0] == '0)
+  `SLP_ASSERT(save_aligned, save_start |-> cmd_q.addr[SavedAlignBits-1:0] == '0)
+  `SLP_ASSERT(load_apart_from_command, load_take |-> !cmd_start)
   `SLP_ASSERT(rready_high, live_q |-> axi_rready_o)
   `SLP_ASSERT(no_base_write_outside_read, base_wr_valid_o |-> mem_hold_o)
   `SLP_ASSERT_KNOWN(rsp_valid_known, mem_rsp_valid_o)

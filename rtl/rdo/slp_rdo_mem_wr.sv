@@ -77,8 +77,8 @@ module slp_rdo_mem_wr
   logic age_empty;
   logic age_full;
 
-  // copy of the base, 16 states a cycle
-  assign copy_write = copy_q;
+  // copy of the base, 16 states a cycle, the first in the cycle of the save
+  assign copy_write = save_i || copy_q;
   assign copy_done_o = copy_q && (copy_index_q == SetBeatW'(SetBeats - 1));
   assign base_rd_index_o = copy_index_q;
 
@@ -132,8 +132,8 @@ module slp_rdo_mem_wr
       if (save_i) begin
         owner_q <= 1'b1;
         copy_q <= 1'b1;
-        copy_index_q <= '0;
-        filled_q <= '0;
+        copy_index_q <= SetBeatW'(1);
+        filled_q <= CountW'(1);
         addr_q <= save_addr_i[AddrW-1:SavedAlignBits];
         aw_count_q <= '0;
         aw_done_q <= '0;
@@ -265,6 +265,7 @@ module slp_rdo_mem_wr
   `SLP_ASSERT_HANDSHAKE(aw_handshake, axi_awvalid_o, axi_awready_i, {axi_awaddr_o, axi_awlen_o})
   `SLP_ASSERT_HANDSHAKE(w_handshake, axi_wvalid_o, axi_wready_i, {axi_wdata_o, axi_wlast_o})
   `SLP_ASSERT(save_when_free, save_i |-> free_o && !copy_q)
+  `SLP_ASSERT(save_copy_from_zero, save_i |-> copy_index_q == '0)
   `SLP_ASSERT(save_slot_free, save_i |-> !slot_valid_q[slot_tail_q])
   `SLP_ASSERT(pop_done_slot, save_pop_i |-> slot_valid_q[slot_head_q])
   `SLP_ASSERT(b_expected,

@@ -29,9 +29,12 @@ Commands
 --------
 
 The unit takes one command at a time from the port. ``cmd_ready_o`` is high
-while no command is being carried out, the result queue has room and the
-write buffer is free (or the bus has hung). A command is answered at once,
-with no bus access and no hold, in these cases:
+while no command is held or being carried out, the result queue has room
+and the write buffer is free (or the bus has hung). A taken command is
+placed in a register together with ``table_base_i`` and is carried out from
+the next cycle, so no logic behind the register shares a cycle with the
+port. A command is answered at once, with no bus access and no hold, in
+these cases:
 
 .. list-table::
    :header-rows: 1
@@ -48,18 +51,22 @@ with no bus access and no hold, in these cases:
    * - save while the base is invalid
      - ``RdoErrBase``
 
+Such a result is queued in the cycle after the command is taken and is
+offered from the cycle after that.
+
 A setup with ``SrcInit`` or ``SrcSaved`` first waits until every earlier
 save has its two write responses. It then clears ``base_valid_o`` and reads
 32 beats. For ``SrcInit`` the start address is ``TABLE_BASE + 1024 + 512 *
-{standard[0], init_type, slice_qp}``, computed from ``table_base_i`` in the
-cycle the command is taken. For ``SrcSaved`` it is ``addr``. Every R beat
+{standard[0], init_type, slice_qp}``, with the ``table_base_i`` of the cycle
+the command is taken. For ``SrcSaved`` it is ``addr``. Every R beat
 is written to the base in the cycle after it arrives, 16 states of the beat
 index, with bit 7 of each byte dropped. After the last beat ``base_valid_o``
 is set if no beat carried an error response. Once a beat has an error, the
 later beats of the command are taken but not written.
 
 A save copies the base into the write buffer, one beat of 16 states per
-cycle through ``base_rd_index_o`` and ``base_rd_i``, which takes 32 cycles.
+cycle through ``base_rd_index_o`` and ``base_rd_i``, which takes 32 cycles
+from the cycle after the command is taken.
 Byte ``c`` of the buffer is ``{0, state}`` of context ``c``. The first
 write burst (bytes 0 to 255) is presented once its 16 beats are in the
 buffer, and the second once all 32 are. The W beats of a burst follow only
@@ -99,10 +106,11 @@ Table load
 ----------
 
 ``tbl_load_i`` starts a load only while no command, result or load is in the
-unit, no command is offered and the bus has not hung. Otherwise
-``tbl_error_o`` pulses and nothing else happens. The registers refuse such
-loads themselves, so this is a second guard. A load latches ``table_base_i``
-and pulses ``tbl_start_o`` in the next cycle. It reads beats 16 to 40 of the
+unit and the bus has not hung. Otherwise ``tbl_error_o`` pulses and nothing
+else happens. The registers refuse such loads themselves, so this is a
+second guard. A command offered in the cycle of an accepted load is taken
+as well, and it waits in its register until the load has ended. A load
+latches ``table_base_i`` and pulses ``tbl_start_o`` in the next cycle. It reads beats 16 to 40 of the
 image (25 beats from ``TABLE_BASE + 256``) in bursts split as above and
 passes each good beat on ``tbl_beat_o`` with its index from 16. After the
 last beat, or a timeout, ``tbl_end_o`` is high for one cycle with
@@ -221,11 +229,23 @@ table load, and one on each of ``mem_err_i``, ``port_err_i`` and
 ``pick_err_i``. Each sets ``IRQ_STATUS.ERROR`` and each counts once in
 ``ERROR_COUNT``. ``FIRST_ERROR`` captures the first in the order table,
 memory unit, port, pick while its valid bit is 0. A write of 1 to its valid
-bit clears the capture, and an event in the same cycle is captured. An
-interrupt cause in the same cycle as its W1C clear stays set.
+bit clears the capture, and an event acting in the same cycle is captured.
+An interrupt cause acting in the same cycle as its W1C clear stays set.
 
 Counters saturate at 2^32 − 1. ``CTRL.COUNT_CLEAR`` clears them all, and the
-events of the clearing cycle are counted after the clear.
+events that arrive in the cycle of the ``CTRL`` write are counted after the
+clear.
+
+The event inputs (``tbl_done_i``, ``tbl_error_i``, ``mem_err_i``,
+``port_err_i``, ``pick_err_i``), the count inputs (``decision_i``,
+``candidate_i``, ``bins_i``), the refused load and the ``COUNT_CLEAR`` strobe
+are registered before they act, to keep input paths away from the capture
+and the counter adders. Each of them acts one cycle after it arrives, so a
+register read right after an event can see it one cycle later. Because the
+events and ``COUNT_CLEAR`` are delayed alike, they act in the order in which
+they arrived. The W1C writes of ``IRQ_STATUS`` and ``FIRST_ERROR`` act in
+the cycle of the write, so an event that arrives in that cycle or in the
+cycle before it stays set or is captured.
 
 .. list-table::
    :header-rows: 1

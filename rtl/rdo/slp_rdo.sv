@@ -454,6 +454,7 @@ module slp_rdo
   `SLP_ASSERT_HANDSHAKE(rsp_hs, rsp_valid_o, rsp_ready_i, rsp_o)
   `SLP_ASSERT(no_claim_twice, claim |-> !claimed[claim_overlay])
   `SLP_ASSERT(store_cmd_on_claimed, store_cmd_valid |-> (store_cmd.clear & ~claimed) == '0)
+  `SLP_ASSERT(merge_cost_idle, store_cmd_valid && store_cmd.merge |-> cost_idle)
   `SLP_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o)
   `SLP_ASSERT_KNOWN(req_ready_known, req_ready_o)
   `SLP_ASSERT_KNOWN(irq_known, irq_o)

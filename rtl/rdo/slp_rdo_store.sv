@@ -176,7 +176,6 @@ module slp_rdo_store
   `SLP_ASSERT(
       merge_overlay_claimed,
       merge |-> (store_cmd_i.merge_overlay < OverlayW'(NumOverlays)) && claimed_q[store_cmd_i.merge_overlay])
-  `SLP_ASSERT(merge_alone, merge |-> (claimed_q & ~merge_select) == '0)
   `SLP_ASSERT(merge_no_access,
               merge |-> !wr_i[0].valid && !wr_i[1].valid && !rd_i[0].valid && !rd_i[1].valid)
   `SLP_ASSERT(base_write_not_in_merge, base_wr_valid_i |-> !merge)
@@ -184,6 +183,8 @@ module slp_rdo_store
 
   for (genvar o = 0; o < NumOverlays; o++) begin : g_check
     `SLP_ASSERT(unclaimed_clear, !claimed_q[o] |-> (valid_q[o] == '0))
+    // the next decision may claim before the merge, but its groups wait for it
+    `SLP_ASSERT(merge_alone, merge && !merge_select[o] |-> (valid_q[o] == '0))
   end
 
 endmodule

@@ -568,3 +568,124 @@ unit.
        the cycle before still starts the job, which is aborted at once with
        the error.
      - ``err_prefetch_unbegun`` (both variants)
+
+Rate-distortion cost engine plan
+--------------------------------
+
+The plan of ``slp_rdo`` was reviewed before its design by a reviewer who
+had not written it, with the same method. Tests named here are top-level
+tests of ``slp_rdo`` (``make rdo-ci``, listed in ``doc/rdo/verification.rst``)
+unless a unit test or another target is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RD1
+     - A one-bin candidate on a context was followed in the next cycle by a
+       candidate on the same context. Forwarding keyed on the context alone
+       gave the second candidate the first one's new state, and a late
+       write after the roles rotated reached the next candidate's overlay.
+     - high
+     - Every group carries its candidate's overlay. Forwarding compares
+       overlays and stops at a candidate's last group, and a write goes to
+       the overlay its group carries.
+     - ``rdo_rd1``, ``rdo_same_ctx``, ``unit-rdo_cost``, the ``rdo``
+       proofs of ``make formal``
+   * - RD2
+     - A partition search committed the children of a split and could not
+       undo it when the unsplit branch won.
+     - high
+     - Save requests write the base to memory and setups restore it. The
+       search is a sequence of saves and loads, and decisions do not nest.
+     - ``rdo_partition``, ``rdo_save_setup``
+   * - RD3
+     - One stray bin between two candidates made every later request drop
+       until a pin reset, because nothing could close the open decision.
+     - high
+     - A begin, setup or save closes what is open with an error result.
+       Other stray items are dropped one by one, counted and captured, so
+       every begin gets one end result.
+     - ``rdo_err_stray``, ``rdo_err_framing``, ``unit-rdo_port``, the
+       ``rdo`` proofs of ``make formal``
+   * - RD4
+     - The unit item carried the left macroblock's bottom row, so a block 0
+       coded_block_flag was costed on context 93 instead of 94.
+     - medium
+     - The left flags are the right column of the left macroblock, and the
+       walk loads its left-column registers from the item.
+     - ``rdo_avc_neighbors``, ``rdo-model-check``
+   * - RD5
+     - ``slp_rdo`` alone could not follow a wavefront, because it could not
+       save the set after the second CTU of a row.
+     - medium
+     - The save request, in the saved-set layout of the CABAC block.
+     - ``rdo_wavefront``, ``rdo_cross`` (sets exchanged with
+       ``slp_cabac_enc`` in both directions)
+
+Rate-distortion cost engine specification
+-----------------------------------------
+
+The project's specification of ``slp_rdo`` (``doc/rdo/``) changed the plan
+in three places: an overlay is claimed at a candidate begin, so the begin of
+the candidate after next waits while a comparison is open, the last group of
+a candidate carries a flag instead of a separate end, and candidate and
+decision data reach the pick unit on a side queue. A reviewer who had no
+part in it read only the statement of work, the plan and the changed
+specification before any RTL was written. Every fault below was fixed in
+the specification. The reviewer also listed ten readings that two
+designers could have built differently, and each was settled in the
+interface specification (closing items always carried out, the 257th
+candidate, ``RdoErrNoValid``, the result queue and a pending save, the
+``last`` flag, bin counters of failed candidates, register events against
+host writes, a timed-out table load, field checks of the setup, the order
+of unit items).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RS1
+     - A committing decision, an empty decision without commit and a third
+       decision followed each other. Only the decision right after a
+       committing one was held, so the third was costed before the merge.
+     - high
+     - The port counts the committing decisions not yet merged and holds
+       the first group of every decision while any is open.
+     - ``rdo_commit_hold``
+   * - RS2
+     - Intra 4x4 decisions taken block by block inside one macroblock
+       reloaded the walk from the unit item, which had no flags for the
+       blocks already decided, so coded_block_flag was costed on the wrong
+       context.
+     - high
+     - The unit item carries the macroblock's own coded_block_flags so far,
+       and the walk loads them with the neighbor flags.
+     - ``rdo_avc_own_flags``, ``unit-rdo_port``
+   * - RS3
+     - A record error late in a candidate's last block aborted the walk
+       while the next candidate's first block was queued in it, so that
+       block was lost and its candidate reported a rate too low.
+     - high
+     - A walk takes a block of the next candidate only once every block of
+       the candidates before it has been coded, so an abort never reaches
+       another candidate.
+     - ``rdo_walk_error_next``, ``rdo_err_record``
+   * - RS4
+     - A ``TABLE_LOAD`` write and a decision begin were taken in the same
+       cycle, so the decision passed its tables check and was costed on
+       rows being rebuilt.
+     - medium
+     - The port is not idle in a cycle where it takes an item, so the load
+       is rejected with ``TABLE_ERROR``.
+     - ``rdo_load_race``

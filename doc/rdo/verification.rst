@@ -218,6 +218,12 @@ decision it fell in. A test also fails on any assertion of the design.
        responses held for 2,000 cycles; the setup's read waits for them
        and its decision is costed from the saved set
      - concurrent events table, RD2
+   * - ``rdo_table_base``
+     - ``TABLE_BASE`` written while a load runs (the load keeps its base),
+       and between a load and an initial-state setup (the setup reads the
+       blocks at the new base), with a second image whose costs and
+       initial states differ
+     - concurrent events table
    * - ``rdo_reset_decision``, ``rdo_reset_load``, ``rdo_reset_save``
      - three pin resets each in mid-decision, in mid-table load and in
        mid-save, with the memory model and both streams reset with it;

@@ -35,6 +35,7 @@ module slp_rdo_test_err;
       "rdo_err_counters": counters();
       "rdo_result_hold": result_hold();
       "rdo_save_setup": save_setup();
+      "rdo_table_base": table_base();
       default: found = 0;
     endcase
   endtask
@@ -987,6 +988,56 @@ module slp_rdo_test_err;
     end
     mem_cfg = '{1, 40, 1, 40, 70, 70, 75, 20, 20, 50};
     tb_rdo.u_env.host.check_registers("save then setup");
+  endtask
+
+  // TABLE_BASE written while a load runs, and between a load and an initial-state setup
+  task automatic table_base();
+    slp_rdo_item list[$];
+    byte unsigned other[];
+    longint unsigned other_addr;
+    logic [ApbDataW-1:0] value;
+    int unsigned offset;
+
+    // a second image whose costs and initial states differ from the first
+    other_addr = RdoTableAddr + 40'h100_0000;
+    other = tb_rdo.u_env.image;
+    for (int unsigned i = CostTableOffset; i < TermCostOffset + 4; i += 2) other[i] = other[i] ^ 8'h15;
+    offset = init_block_offset(StdHevc, HevcInit, HevcQp);
+    for (int unsigned c = 0; c < HevcNumCtx; c++) other[offset+c] = 8'(gen().below(128));
+    tb_rdo.u_mem.write_bytes(other_addr, other);
+
+    // the running load keeps the base it started with
+    mem_cfg = '{80, 120, 80, 120, 100, 100, 100, 0, 0, 0};
+    tb_rdo.u_mem.write_bytes(RdoTableAddr, tb_rdo.u_env.image);
+    tb_rdo.u_env.host.reg_write(RdoRegTableBaseLo, RdoTableAddr[31:0]);
+    tb_rdo.u_env.host.reg_write(RdoRegTableBaseHi, 32'(RdoTableAddr[39:32]));
+    tb_rdo.u_env.host.reg_write(RdoRegCtrl, 32'(1) << RdoCtrlTableLoad);
+    tb_rdo.u_env.host.cycles(10);
+    tb_rdo.u_env.host.reg_write(RdoRegTableBaseLo, other_addr[31:0]);
+    tb_rdo.u_env.host.reg_read(RdoRegStatus, value);
+    check(value[RdoStatusTableLoading], $sformatf("STATUS %h: the load ended before the write", value));
+    do begin
+      tb_rdo.u_env.host.cycles(16);
+      tb_rdo.u_env.host.reg_read(RdoRegIrqStatus, value);
+    end while (!value[RdoIrqTableDone] && !value[RdoIrqTableError]);
+    check(value[RdoIrqTableDone] && !value[RdoIrqTableError], $sformatf(
+          "IRQ_STATUS %h after a load whose base was written", value));
+    tb_rdo.u_env.model.table_load();
+    mem_cfg = '{1, 40, 1, 40, 70, 70, 75, 20, 20, 50};
+
+    // an initial-state setup reads the blocks at the TABLE_BASE of its time
+    tb_rdo.u_env.model.set_image(other);
+    setup(StdHevc);
+    tb_rdo.u_env.model.set_image(tb_rdo.u_env.image);
+    list.delete();
+    clean_decision(StdHevc, list);
+    send_and_drain(list);
+    tb_rdo.u_env.host.reg_write(RdoRegTableBaseLo, RdoTableAddr[31:0]);
+    list.delete();
+    list.push_back(setup_item(StdHevc));
+    clean_decision(StdHevc, list);
+    send_and_drain(list);
+    tb_rdo.u_env.host.check_registers("table base");
   endtask
 
 endmodule

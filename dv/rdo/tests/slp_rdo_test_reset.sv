@@ -127,7 +127,13 @@ module slp_rdo_test_reset;
     longint unsigned rise;
     longint unsigned taken;
 
+    // where items are still queued, the reset falls at an edge that takes one, so
+    // req_ready_o is high when it falls
     while (tb_rdo.u_apb.busy) cycles(1);
+    for (int unsigned i = 0; i < 200 && tb_rdo.u_req.queue.size() > 1; i++) begin
+      if (tb_rdo.req_valid === 1'b1 && tb_rdo.req_ready === 1'b1) break;
+      cycles(1);
+    end
     tb_rdo.rst_ni <= 1'b0;
     cycles(gen().range(1, 6));
     tb_rdo.u_env.model.reset();

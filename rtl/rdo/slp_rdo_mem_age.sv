@@ -48,7 +48,7 @@ module slp_rdo_mem_age #(
     end else begin
       age_q <= age_d;
       for (int i = 0; i < Depth; i++) begin
-        over_q[i] <= (age_d[i] >= timeout_i);
+        over_q[i] <= (timeout_i != '0) && (age_d[i] >= timeout_i);
         if (push_i && (wr_ptr_q == PtrW'(i))) begin
           busy_q[i] <= 1'b1;
         end else if (pop_i && (rd_ptr_q == PtrW'(i))) begin
@@ -71,8 +71,8 @@ module slp_rdo_mem_age #(
     end
   end
 
-  // a limit of 0 turns the check off
-  assign expired_o = (timeout_i != '0) && (hit != '0);
+  // a limit of 0 turns the check off, through over_q
+  assign expired_o = (hit != '0);
   assign full_o = busy_q[wr_ptr_q];
   assign empty_o = (busy_q == '0);
 

@@ -1,7 +1,9 @@
 module slp_hevc_enc
   import slp_pkg::*;
   import slp_hevc_pkg::*;
-(
+#(
+    parameter bit DrainOnHalt = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic job_start_i,
@@ -23,6 +25,7 @@ module slp_hevc_enc
     output logic done_cbf_o,
     output logic [SbCountW-1:0] done_sb_count_o,
     output slp_err_ev_t err_o,
+    output logic checked_o,
     output logic idle_o
 );
 
@@ -40,6 +43,7 @@ module slp_hevc_enc
   logic read_idle;
   logic prep_idle;
   logic emit_idle;
+  logic emit_halt;
 
   assign flush = abort_i || job_start_i;
 
@@ -78,14 +82,19 @@ module slp_hevc_enc
       .prep_valid_o(prep_valid),
       .prep_ready_i(prep_ready),
       .err_o       (prep_err),
+      .checked_o   (checked_o),
       .idle_o      (prep_idle)
   );
+
+  // With DrainOnHalt the bin stage keeps issuing the items that passed their checks after an
+  // error, so a caller can let the blocks ahead of the failed one finish before it aborts.
+  assign emit_halt = halt && !DrainOnHalt;
 
   slp_hevc_enc_emit u_emit (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (flush),
-      .halt_i         (halt),
+      .halt_i         (emit_halt),
       .prep_i         (prep),
       .prep_valid_i   (prep_valid),
       .prep_ready_o   (prep_ready),

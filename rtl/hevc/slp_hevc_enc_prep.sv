@@ -13,6 +13,7 @@ module slp_hevc_enc_prep
     output logic prep_valid_o,
     input logic prep_ready_i,
     output slp_err_ev_t err_o,
+    output logic checked_o,
     output logic idle_o
 );
 
@@ -215,6 +216,11 @@ module slp_hevc_enc_prep
   assign prep_valid_o = prep_valid_q;
   assign err_o.valid = rank_move && record_bad && !failed_q;
   assign err_o.code = record_code;
+
+  // last item of a block through every record check
+  assign checked_o = rank_move && rank_item_q.blk_end && !record_bad && !failed_q && !halt_i &&
+      !flush_i;
+
   assign idle_o = !rank_valid_q && !prep_valid_q;
 
   `SLP_ASSERT(prep_hold, prep_valid_o && !prep_ready_i && !flush_i |=> prep_valid_o)

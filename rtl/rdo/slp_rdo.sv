@@ -407,6 +407,7 @@ module slp_rdo
       .done_cbf_o     (),
       .done_sb_count_o(),
       .err_o          (hevc_err),
+      .checked_o      (),
       .idle_o         (hevc_idle)
   );
 

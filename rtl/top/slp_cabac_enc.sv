@@ -400,6 +400,7 @@ module slp_cabac_enc
       .done_cbf_o     (hevc_done_cbf),
       .done_sb_count_o(hevc_done_sb_count),
       .err_o          (err_ev[ErrSrcHevc]),
+      .checked_o      (),
       .idle_o         (unit_idle.hevc)
   );
 

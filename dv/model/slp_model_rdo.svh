@@ -823,12 +823,55 @@ class slp_rdo_model;
     end
     if (err != ErrNone) begin
       fail_candidate(RdoCodeRecordEmpty);
+      empty_block_slack();
       return;
     end
     if (standard == StdAvc) void'(avc.residual(coder, blk, field_pic));
     else hevc.residual(coder, blk, sign_hiding);
     if (coder.failed)
       fail_candidate((coder.err == ErrSignParity) ? RdoCodeSignParity : RdoCodeRecordEmpty);
+  endfunction
+
+  // The walk may cost the bins of a block that come before its first empty listed
+  // sub-block. They are the bins that do not depend on that sub-block, found as the
+  // common prefix of two walks with different single coefficients filled into it.
+  function void empty_block_slack();
+    slp_beat_t filled[$];
+    slp_block blk;
+    slp_err_e err;
+    slp_coder scratch;
+    slp_avc_mb_t saved;
+    slp_bin_t walked[2][$];
+    slp_bin_t prefix[$];
+    int unsigned rp;
+    int unsigned slot;
+
+    for (int unsigned fill = 0; fill < 2; fill++) begin
+      filled = block_records;
+      slot = (fill == 0) ? 0 : ((standard == StdAvc && block_resid.cat == 3) ? 3 : 15);
+      if (standard == StdAvc && fill == 0 && (block_resid.cat == 1 || block_resid.cat == 4))
+        slot = 1;
+      for (int unsigned b = 1; b + 1 < filled.size(); b += SbBeats) begin
+        if (filled[b] == '0 && filled[b+1] == '0) filled[b+slot/8][16*(slot%8)+:16] = 16'd1;
+      end
+      rp = 0;
+      blk = slp_model::read_record(standard, block_resid, filled, rp, err);
+      if (err != ErrNone) return;
+      scratch = new(1);
+      scratch.keep_trace = 1;
+      scratch.ctx = coder.ctx;
+      scratch.start();
+      saved = avc.cur;
+      if (standard == StdAvc) void'(avc.residual(scratch, blk, field_pic));
+      else hevc.residual(scratch, blk, sign_hiding);
+      avc.cur = saved;
+      walked[fill] = scratch.bin_trace;
+    end
+    for (int unsigned k = 0; k < walked[0].size(); k++) begin
+      if (k >= walked[1].size() || walked[0][k] != walked[1][k]) break;
+      prefix.push_back(walked[0][k]);
+    end
+    count_bins(prefix, 1);
   endfunction
 
   function void candidate_item(slp_rdo_item item);

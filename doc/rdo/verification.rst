@@ -63,7 +63,11 @@ model's encoder walks, and the chain, partition and wavefront tests also
 code the winning candidates with the CABAC encoder model and compare its
 states with the sets that ``slp_rdo`` saves. Register checks accept any
 bin count between the bins of clean candidates and that figure plus every
-bin of the candidates that ended with an error.
+bin of the candidates that ended with an error. A block whose records list
+an empty sub-block adds the bins that its walk codes before that
+sub-block, which are found by walking the block twice with different
+coefficients in the empty sub-block and keeping the bins the two walks
+share.
 
 Each test module binds itself into ``tb_rdo`` from its own file, waits for
 the run to start and claims the test name in its ``run`` task, so a module
@@ -126,6 +130,20 @@ Functional tests check costs, decisions and the base.
      - chains of committed decisions, with the base read back through saves
        and compared with the CABAC encoder model's states
      - commit and merge
+   * - ``rdo_commit_hold``
+     - a committing decision, empty decisions (begin and end only) and then
+       a decision whose first bin is on a context the first one wrote, all
+       with no gap between items; one-bin candidates, up to five empty
+       decisions, chains of commits and candidates with blocks, with the
+       base read back through saves
+     - commit and merge
+   * - ``rdo_avc_own_flags``
+     - H.264 decisions taken block by block through the 16 luma blocks of
+       a macroblock, each unit item carrying in ``own`` the
+       coded_block_flags that the committed winners before it produced and
+       noise in the flags of blocks not yet committed, partial
+       coded_block_pattern values, and trial decisions that do not commit
+     - own flags
    * - ``rdo_partition``
      - a 32x32 CU unsplit against four 16x16 CUs through saves and setups
      - RD2
@@ -179,6 +197,13 @@ decision it fell in. A test also fails on any assertion of the design.
        residual item, a listed sub-block with no nonzero coefficient and a
        sign hiding parity violation
      - candidate errors table
+   * - ``rdo_walk_error_next``
+     - a candidate whose last block fails late (its last listed sub-block
+       empty in both standards, or a sign hiding parity violation in the DC
+       sub-block of an H.265 block), followed directly by a candidate that
+       opens with a block of the same size; the first answers the error and
+       the second the model's clean result
+     - candidate errors table
    * - ``rdo_err_setup``
      - setup fields out of range and ``source`` 3, unaligned saved-set and
        save addresses, a setup while the tables are invalid, a save while
@@ -224,6 +249,14 @@ decision it fell in. A test also fails on any assertion of the design.
        blocks at the new base), with a second image whose costs and
        initial states differ
      - concurrent events table
+   * - ``rdo_load_race``
+     - a ``CTRL.TABLE_LOAD`` write placed in the cycle that a setup, a
+       keeping setup, a save, a decision begin or a stray item is taken,
+       and one cycle after the first four; a load while a decision is
+       open, with and without an open candidate. Each load is rejected
+       with ``TABLE_ERROR`` and ``FIRST_ERROR`` code ``RdoErrTableLoad``,
+       the tables stay valid and every result equals the model's
+     - concurrent events table, table image section
    * - ``rdo_reset_decision``, ``rdo_reset_load``, ``rdo_reset_save``
      - three pin resets each in mid-decision, in mid-table load and in
        mid-save, with the memory model and both streams reset with it;

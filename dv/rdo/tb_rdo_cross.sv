@@ -271,34 +271,45 @@ module tb_rdo_cross;
     end
   end
 
-  slp_tb_apb_host u_apb_rdo (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .psel_o   (rdo_psel),
-      .penable_o(rdo_penable),
-      .pwrite_o (rdo_pwrite),
-      .paddr_o  (rdo_paddr),
-      .pwdata_o (rdo_pwdata),
-      .pstrb_o  (rdo_pstrb),
-      .pprot_o  (rdo_pprot),
-      .pready_i (rdo_pready),
-      .prdata_i (rdo_prdata),
-      .pslverr_i(rdo_pslverr)
-  );
+  // One APB requester reaches either block. Verilator shares the requester class of
+  // the host module between instances, so a second host would drive the first's pins.
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [ApbAddrW-1:0] paddr;
+  logic [ApbDataW-1:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  int unsigned apb_target = 0;
 
-  slp_tb_apb_host u_apb_enc (
+  assign rdo_psel = psel && apb_target == 0;
+  assign enc_psel = psel && apb_target == 1;
+  assign rdo_penable = penable;
+  assign enc_penable = penable;
+  assign rdo_pwrite = pwrite;
+  assign enc_pwrite = pwrite;
+  assign rdo_paddr = paddr;
+  assign enc_paddr = paddr;
+  assign rdo_pwdata = pwdata;
+  assign enc_pwdata = pwdata;
+  assign rdo_pstrb = pstrb;
+  assign enc_pstrb = pstrb;
+  assign rdo_pprot = pprot;
+  assign enc_pprot = pprot;
+
+  slp_tb_apb_host u_apb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .psel_o   (enc_psel),
-      .penable_o(enc_penable),
-      .pwrite_o (enc_pwrite),
-      .paddr_o  (enc_paddr),
-      .pwdata_o (enc_pwdata),
-      .pstrb_o  (enc_pstrb),
-      .pprot_o  (enc_pprot),
-      .pready_i (enc_pready),
-      .prdata_i (enc_prdata),
-      .pslverr_i(enc_pslverr)
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .paddr_o  (paddr),
+      .pwdata_o (pwdata),
+      .pstrb_o  (pstrb),
+      .pprot_o  (pprot),
+      .pready_i ((apb_target == 0) ? rdo_pready : enc_pready),
+      .prdata_i ((apb_target == 0) ? rdo_prdata : enc_prdata),
+      .pslverr_i((apb_target == 0) ? rdo_pslverr : enc_pslverr)
   );
 
   slp_tb_syn_driver u_syn (
@@ -364,8 +375,7 @@ module tb_rdo_cross;
     if (!$value$plusargs("SEED=%d", test_seed)) test_seed = 1;
     $display("test %s seed %0d", test_name, test_seed);
     u_mem.seed(test_seed);
-    u_apb_rdo.seed(test_seed);
-    u_apb_enc.seed(test_seed ^ 64'h2);
+    u_apb.seed(test_seed);
     u_syn.seed(test_seed);
     u_req.seed(test_seed);
     u_rsp.seed(test_seed);

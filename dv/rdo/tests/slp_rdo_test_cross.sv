@@ -59,6 +59,19 @@ module slp_rdo_test_cross
     end
   endtask
 
+  // register access of either block, 0 slp_rdo and 1 slp_cabac_enc
+  task automatic reg_write(int unsigned block, logic [ApbAddrW-1:0] addr,
+                           logic [ApbDataW-1:0] data);
+    tb_rdo_cross.apb_target = block;
+    tb_rdo_cross.u_apb.write(addr, data);
+  endtask
+
+  task automatic reg_read(input int unsigned block, input logic [ApbAddrW-1:0] addr,
+                          output logic [ApbDataW-1:0] data);
+    tb_rdo_cross.apb_target = block;
+    tb_rdo_cross.u_apb.read(addr, data);
+  endtask
+
   // table load of either block, polled on its interrupt status
   task automatic load_tables(int unsigned block);
     logic [ApbDataW-1:0] value;
@@ -69,20 +82,20 @@ module slp_rdo_test_cross
     done_bit = (block == 0) ? RdoIrqTableDone : IrqTableDone;
     error_bit = (block == 0) ? RdoIrqTableError : IrqTableError;
     if (block == 0) begin
-      tb_rdo_cross.u_apb_rdo.write(RdoRegTableBaseLo, TableAddr[31:0]);
-      tb_rdo_cross.u_apb_rdo.write(RdoRegTableBaseHi, 32'(TableAddr[39:32]));
-      tb_rdo_cross.u_apb_rdo.write(RdoRegCtrl, 32'(1) << RdoCtrlTableLoad);
+      reg_write(0, RdoRegTableBaseLo, TableAddr[31:0]);
+      reg_write(0, RdoRegTableBaseHi, 32'(TableAddr[39:32]));
+      reg_write(0, RdoRegCtrl, 32'(1) << RdoCtrlTableLoad);
     end else begin
-      tb_rdo_cross.u_apb_enc.write(RegTableBaseLo, TableAddr[31:0]);
-      tb_rdo_cross.u_apb_enc.write(RegTableBaseHi, 32'(TableAddr[39:32]));
-      tb_rdo_cross.u_apb_enc.write(RegCtrl, 32'(1) << CtrlTableLoad);
+      reg_write(1, RegTableBaseLo, TableAddr[31:0]);
+      reg_write(1, RegTableBaseHi, 32'(TableAddr[39:32]));
+      reg_write(1, RegCtrl, 32'(1) << CtrlTableLoad);
     end
     waited = 0;
     do begin
       cycles(32);
       waited += 32;
-      if (block == 0) tb_rdo_cross.u_apb_rdo.read(RdoRegIrqStatus, value);
-      else tb_rdo_cross.u_apb_enc.read(RegIrqStatus, value);
+      if (block == 0) reg_read(0, RdoRegIrqStatus, value);
+      else reg_read(1, RegIrqStatus, value);
     end while (!value[done_bit] && !value[error_bit] && waited < 50_000);
     check(value[done_bit] && !value[error_bit], $sformatf(
           "%s table load: interrupt status %h", (block == 0) ? "slp_rdo" : "slp_cabac_enc", value));
@@ -151,20 +164,20 @@ module slp_rdo_test_cross
       tb_rdo_cross.u_syn.push(item);
     end
     enc_jobs++;
-    tb_rdo_cross.u_apb_enc.write(RegDescTail, enc_jobs % (2 * JobRing));
+    reg_write(1, RegDescTail, enc_jobs % (2 * JobRing));
 
     // completion record and output
     waited = 0;
     do begin
       cycles(32);
       waited += 32;
-      tb_rdo_cross.u_apb_enc.read(RegCmplHead, head);
+      reg_read(1, RegCmplHead, head);
     end while (head[4:0] != 5'(enc_jobs % (2 * JobRing)) && waited < 200_000);
     if (head[4:0] != 5'(enc_jobs % (2 * JobRing))) begin
       fail($sformatf("%s did not complete in %0d cycles", where, waited));
       tb_rdo_cross.finish_test();
     end
-    tb_rdo_cross.u_apb_enc.write(RegCmplTail, enc_jobs % (2 * JobRing));
+    reg_write(1, RegCmplTail, enc_jobs % (2 * JobRing));
     tb_rdo_cross.u_mem.read_bytes(CmplRingAddr + CmplBytes * slot, CmplBytes, bytes);
     got = cmpl_of(bytes);
     expected = result.cmpl(script.tag);
@@ -202,11 +215,11 @@ module slp_rdo_test_cross
   // slp_cabac_enc: rings, interrupts and its engine enabled
   task automatic encoder_start();
     give_memory(1);
-    tb_rdo_cross.u_apb_enc.write(RegDescBaseLo, DescRingAddr[31:0]);
-    tb_rdo_cross.u_apb_enc.write(RegDescBaseHi, 32'(DescRingAddr[39:32]));
-    tb_rdo_cross.u_apb_enc.write(RegCmplBaseLo, CmplRingAddr[31:0]);
-    tb_rdo_cross.u_apb_enc.write(RegCmplBaseHi, 32'(CmplRingAddr[39:32]));
-    tb_rdo_cross.u_apb_enc.write(RegCtrl, 32'(1) << CtrlEnable);
+    reg_write(1, RegDescBaseLo, DescRingAddr[31:0]);
+    reg_write(1, RegDescBaseHi, 32'(DescRingAddr[39:32]));
+    reg_write(1, RegCmplBaseLo, CmplRingAddr[31:0]);
+    reg_write(1, RegCmplBaseHi, 32'(CmplRingAddr[39:32]));
+    reg_write(1, RegCtrl, 32'(1) << CtrlEnable);
   endtask
 
   // a committed decision of random candidates of the set standard

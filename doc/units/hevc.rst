@@ -317,10 +317,21 @@ neighbor flags of an item when it takes the item, and the record reader
 marks the nonzero coefficients of a sub-block as it forms the item. Each
 request carries two regular bins, or one where a bypass string follows, or
 up to four bypass bins of one string. Regular bins pair across syntax
-elements and across empty sub-blocks, and bypass bins run across signs and
-successive remaining levels. ``done_valid_o`` pulses in the cycle the engine
-takes the request that holds the block's last bin, with ``done_cbf_o`` 1 and
-the header's ``sb_count``.
+elements, across empty sub-blocks and across the end of a block, and bypass
+bins run across signs and successive remaining levels. ``done_valid_o``
+pulses in the cycle the engine takes the request that holds the block's last
+bin, with ``done_cbf_o`` 1 and the header's ``sb_count``.
+
+``checked_o`` pulses in the cycle the last item of a block leaves the flag
+stage of the preparation stage with every check of the block passed, so no
+error of that block can follow. It precedes the block's ``done_valid_o``.
+
+Two parameters serve ``slp_rdo``, which charges every block to the candidate
+it belongs to. With ``BlockGroups`` set, a regular pair never joins the last
+bin of a block (a significance flag of an unlisted sub-block 0) to the first
+bin of the next block. With ``DrainOnHalt`` set, the halt stops the record
+reader and the preparation stage only, and the emit stage goes on issuing the
+items that passed their checks. The CABAC encoder leaves both cleared.
 
 .. list-table:: Encoder input errors
    :header-rows: 1

@@ -2,7 +2,8 @@ module slp_hevc_enc
   import slp_pkg::*;
   import slp_hevc_pkg::*;
 #(
-    parameter bit DrainOnHalt = 1'b0
+    parameter bit DrainOnHalt = 1'b0,
+    parameter bit BlockGroups = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -90,7 +91,9 @@ module slp_hevc_enc
   // error, so a caller can let the blocks ahead of the failed one finish before it aborts.
   assign emit_halt = halt && !DrainOnHalt;
 
-  slp_hevc_enc_emit u_emit (
+  slp_hevc_enc_emit #(
+      .BlockGroups(BlockGroups)
+  ) u_emit (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (flush),

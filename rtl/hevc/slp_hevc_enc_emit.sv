@@ -1,7 +1,9 @@
 module slp_hevc_enc_emit
   import slp_pkg::*;
   import slp_hevc_pkg::*;
-(
+#(
+    parameter bit BlockGroups = 1'b0
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
@@ -590,7 +592,10 @@ module slp_hevc_enc_emit
     out_load = !halt_i && (!out_valid_q || bin_req_ready_i);
     if (!bypass_mode_q) begin
       if (regular_count_q != '0) begin
-        pair = (regular_count_q >= 4'd2) && !regular_q[0].segment_end;
+        // The last sig flag of a block with an empty DC sub-block can pair with the next block's
+        // first bin. BlockGroups keeps them apart for a caller that charges blocks separately.
+        pair = (regular_count_q >= 4'd2) && !regular_q[0].segment_end &&
+            !(BlockGroups && regular_q[0].blk_end);
         // wait a cycle for a partner bin rather than send a lone one
         if (pair || regular_q[0].segment_end || regular_q[0].blk_end || walk_left == '0) begin
           req_valid = 1'b1;

@@ -219,7 +219,8 @@ decision it fell in. A test also fails on any assertion of the design.
        (rejected, tables kept)
      - memory-side errors table
    * - ``rdo_err_bus_timeout``
-     - a save write, a set read and a table load that memory never answers,
+     - a set read of 1,500 cycles with ``BUS_TIMEOUT`` at 0 (no time-out);
+       a save write, a set read and a table load that memory never answers,
        with ``BUS_TIMEOUT`` at 400; the result ``RdoErrBusTimeout`` or
        ``TABLE_ERROR``, ``BUS_HANG`` in status, interrupt and ``irq_o``, then
        setups that read and saves answered without a bus access, a
@@ -233,15 +234,19 @@ decision it fell in. A test also fails on any assertion of the design.
        and ``COUNT_CLEAR``
      - registers
    * - ``rdo_result_hold``
-     - 40 decisions of six one-bin candidates with the result stream held
+     - a save and a setup behind a decision whose results are held issue no
+       burst for 1,500 cycles; then 40 decisions of six one-bin candidates
+       with the result stream held
        until the request stream stops with items left, ``req_ready_o`` low
        and ``STATUS.BUSY`` set, then released in random stretches; every
        result equals the model's
      - concurrent events table
    * - ``rdo_save_setup``
      - a save and a setup from the same address with the save's write
-       responses held for 2,000 cycles; the setup's read waits for them
-       and its decision is costed from the saved set
+       responses held for 2,000 cycles and memory written only at the
+       responses; the setup's read waits for them and its decision is
+       costed from the saved set. A decision behind a save whose responses
+       are held is taken whole while its results wait behind the save's
      - concurrent events table, RD2
    * - ``rdo_table_base``
      - ``TABLE_BASE`` written while a load runs (the load keeps its base),

@@ -776,6 +776,22 @@ module slp_rdo_test_err;
     longint unsigned writes;
     logic [ApbDataW-1:0] value;
 
+    // with BUS_TIMEOUT at 0 a set read that takes 1,500 cycles is waited for
+    tb_rdo.u_env.host.reg_write(RdoRegBusTimeout, 0);
+    start(StdHevc);
+    list.delete();
+    clean_decision(StdHevc, list);
+    send_and_drain(list);
+    addr = tb_rdo.u_env.host.take_set();
+    tb_rdo.u_env.host.put_set(addr, tb_rdo.u_env.model.base);
+    tb_rdo.u_mem.add_fault(addr, addr + NumCtx - 1, 0, AxiRespOkay, 2, 0, 1500);
+    list.delete();
+    list.push_back(slp_rdo_item::setup(StdHevc, 0, 0, RdoSrcSaved, addr, 1));
+    clean_decision(StdHevc, list);
+    send_and_drain(list);
+    tb_rdo.u_env.host.check_registers("slow read without a bus timeout");
+    pin_reset_all();
+
     for (int unsigned phase = 0; phase < 3; phase++) begin
       tb_rdo.u_env.host.reg_write(RdoRegBusTimeout, ShortTimeout);
       tb_rdo.u_env.host.reg_write(RdoRegIrqEnable, 32'(1) << RdoIrqBusHang);
@@ -826,9 +842,13 @@ module slp_rdo_test_err;
       list.push_back(slp_rdo_item::dec_end());
       list.push_back(slp_rdo_item::setup(StdHevc, 0, 0, RdoSrcSaved, addr, 1));
       send_and_drain(list);
+      tb_rdo.u_env.host.reg_write(RdoRegIrqStatus, 32'(1) << RdoIrqTableError);
       tb_rdo.u_env.host.reg_write(RdoRegCtrl, 32'(1) << RdoCtrlTableLoad);
       tb_rdo.u_env.model.table_load_rejected();
       tb_rdo.u_env.host.cycles(50);
+      tb_rdo.u_env.host.reg_read(RdoRegIrqStatus, value);
+      check(value[RdoIrqTableError] && !value[RdoIrqTableDone], $sformatf(
+            "phase %0d: IRQ_STATUS %h after a table load on a hung bus", phase, value));
       check(tb_rdo.u_mem.read_bursts == reads && tb_rdo.u_mem.write_bursts == writes, $sformatf(
             "phase %0d: %0d reads and %0d writes issued after the bus hung", phase,
             tb_rdo.u_mem.read_bursts - reads, tb_rdo.u_mem.write_bursts - writes));
@@ -903,11 +923,35 @@ module slp_rdo_test_err;
   // results held until the request stream stops, then taken in stretches
   task automatic result_hold();
     slp_rdo_item list[$];
+    longint unsigned addr;
+    longint unsigned reads;
+    longint unsigned writes;
     longint unsigned accepted;
     longint unsigned waited;
     logic [ApbDataW-1:0] value;
 
     start(StdHevc);
+
+    // a save and a setup behind results that are not taken issue no burst
+    addr = tb_rdo.u_env.host.take_set();
+    tb_rdo.u_env.host.save(addr);
+    tb_rdo.u_env.host.drain();
+    channel_hold[StretchRsp] = 1;
+    reads = tb_rdo.u_mem.read_bursts;
+    writes = tb_rdo.u_mem.write_bursts;
+    list.delete();
+    clean_decision(StdHevc, list);
+    list.push_back(slp_rdo_item::save(addr + NumCtx));
+    list.push_back(slp_rdo_item::setup(StdHevc, 0, 0, RdoSrcSaved, addr, 1));
+    tb_rdo.u_env.host.send(list);
+    tb_rdo.u_env.host.cycles(1500);
+    check(tb_rdo.u_mem.read_bursts == reads && tb_rdo.u_mem.write_bursts == writes, $sformatf(
+          "%0d reads and %0d writes issued while earlier results were not taken",
+          tb_rdo.u_mem.read_bursts - reads, tb_rdo.u_mem.write_bursts - writes));
+    channel_hold[StretchRsp] = 0;
+    tb_rdo.u_env.host.drain();
+    check_saved(addr + NumCtx, "save behind held results");
+
     channel_hold[StretchRsp] = 1;
     req_cfg.gap_pct = 0;
     for (int unsigned d = 0; d < 40; d++) begin
@@ -986,6 +1030,23 @@ module slp_rdo_test_err;
       tb_rdo.u_mem.commit_at_b[RdoIdWrite] = 0;
       check_saved(addr, $sformatf("round %0d", round));
     end
+
+    // decisions after a save run while its write responses are held
+    tb_rdo.u_mem.hold_b[RdoIdWrite] = 1;
+    list.delete();
+    list.push_back(slp_rdo_item::save(addr));
+    list.push_back(dec_begin(0));
+    whole_candidate(StdHevc, list);
+    list.push_back(slp_rdo_item::dec_end());
+    tb_rdo.u_env.host.send(list);
+    tb_rdo.u_env.host.cycles(2000);
+    check(tb_rdo.u_req.queue.size() == 0 && tb_rdo.u_env.model.expected.size() == 3, $sformatf(
+          "with the save's responses held: %0d items not taken, %0d results owed",
+          tb_rdo.u_req.queue.size(), tb_rdo.u_env.model.expected.size()));
+    tb_rdo.u_mem.hold_b[RdoIdWrite] = 0;
+    tb_rdo.u_env.host.drain();
+    check_saved(addr, "save with a decision behind it");
+
     mem_cfg = '{1, 40, 1, 40, 70, 70, 75, 20, 20, 50};
     tb_rdo.u_env.host.check_registers("save then setup");
   endtask

@@ -54,8 +54,9 @@ Units
      - λ·R in a pipelined multiplier, J, best candidate, results in order,
        store commands
    * - ``slp_hevc_enc``, ``slp_avc_enc``
-     - the CABAC encoder walks, from the same files; ``slp_avc_enc`` takes
-       its neighbor flags from the unit with parameter ``NbrFromUnit``
+     - the CABAC encoder walks, from the same files; ``slp_hevc_enc`` is
+       built with ``DrainOnHalt`` and ``BlockGroups``, and ``slp_avc_enc``
+       takes its neighbor flags from the unit with parameter ``NbrFromUnit``
 
 Top level
 ---------
@@ -74,8 +75,9 @@ logic of its own:
   the memory unit or a walk is not idle.
 * ``slp_avc_enc`` runs with ``NbrFromUnit`` set and takes the unit item's
   flags on ``nbr_i``. Its line buffer ports are tied off.
-* The port counts blocks by the walks' ``done_valid_o`` alone, so
-  ``done_cbf_o`` and ``done_sb_count_o`` of both walks are left open.
+* The port counts blocks by the walks' ``done_valid_o`` and the checked
+  pulse (``checked_o``) of ``slp_hevc_enc``, so ``done_cbf_o`` and
+  ``done_sb_count_o`` of both walks are left open.
 * The port's stall cause (``stall_cause``) has no load in the block. It is
   there for a testbench to read by hierarchy.
 
@@ -192,19 +194,25 @@ configuration. It counts the results owed downstream, so a setup or save is
 issued only once the count is zero, and ``STATUS.BUSY`` derives from it.
 
 Residual items go to the walk of the set standard as soon as it takes them.
-The walks queue blocks, so a walk can start the next candidate's first
+The H.265 walk queues blocks, so it can start the next candidate's first
 block while the last block of the candidate before is still issuing groups.
-A block of the next candidate is handed over only once every record of the
-candidates before it has passed the walk's checks, so a walk error never
-reaches another candidate's block. The port keeps an ordered queue of the
-sources of groups (a syntax group, or a block of the walk with its overlay)
-and the candidate ends, and merges walk groups and syntax groups in that
-order. A unit item goes to the walk after every block before it. The port
-holds a candidate's most recent group until the next group of that
-candidate or its end is known, and sets ``last`` on the final group then. A
-syntax group behind a block waits until the walk has issued the block's
-last group. After a walk error the port aborts the walk, discards its
-groups up to the candidate's end and re-arms it before the next block.
+A block of the next candidate is handed over only once the walk has pulsed
+``checked_o`` for every block handed before it, that is once every record of
+the earlier candidates has passed the walk's checks. A walk error then
+always belongs to the newest candidate in the walk. Its abort flushes the
+whole walk, so it waits until the blocks of earlier candidates have issued
+their last groups, and the walk is built to keep issuing checked items while
+it is halted. The H.264 walk takes one block at a time, so there a block of
+the next candidate waits for the last group of the block before it. The port
+keeps an ordered queue of the sources of groups (a syntax group, or a block
+of the walk with its overlay) and the candidate ends, and merges walk groups
+and syntax groups in that order. A unit item goes to the walk after every
+block before it. The port holds a candidate's most recent group until the
+next group of that candidate or its end is known, and sets ``last`` on the
+final group then. A syntax group behind a block waits until the walk has
+issued the block's last group. After a walk error the port aborts the walk,
+discards its groups up to the candidate's end and re-arms it before the next
+block.
 
 Cost engine
 -----------

@@ -146,6 +146,7 @@ module slp_rdo
   logic hevc_bin_ready;
   logic avc_done_valid;
   logic hevc_done_valid;
+  logic hevc_checked;
   slp_unit_t unit;
   slp_avc_pkg::slp_avc_nbr_t unit_nbr;
   logic unit_valid;
@@ -303,6 +304,7 @@ module slp_rdo
       .hevc_group_valid_i(hevc_bin_valid),
       .hevc_group_ready_o(hevc_bin_ready),
       .hevc_done_i       (hevc_done_valid),
+      .hevc_checked_i    (hevc_checked),
       .hevc_err_i        (hevc_err),
       .avc_resid_valid_o (avc_resid_valid),
       .avc_resid_ready_i (avc_resid_ready),
@@ -388,7 +390,10 @@ module slp_rdo
       .idle_o           (pick_idle)
   );
 
-  slp_hevc_enc u_hevc (
+  slp_hevc_enc #(
+      .DrainOnHalt(1'b1),
+      .BlockGroups(1'b1)
+  ) u_hevc (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .job_start_i    (walk_start),
@@ -407,7 +412,7 @@ module slp_rdo
       .done_cbf_o     (),
       .done_sb_count_o(),
       .err_o          (hevc_err),
-      .checked_o      (),
+      .checked_o      (hevc_checked),
       .idle_o         (hevc_idle)
   );
 

@@ -41,6 +41,7 @@ module slp_rdo_port
     input logic hevc_group_valid_i,
     output logic hevc_group_ready_o,
     input logic hevc_done_i,
+    input logic hevc_checked_i,
     input slp_err_ev_t hevc_err_i,
     output logic avc_resid_valid_o,
     input logic avc_resid_ready_i,
@@ -110,7 +111,10 @@ module slp_rdo_port
 
   // walk
   logic [WalkCountW-1:0] walk_blocks_q;
+  logic [WalkCountW-1:0] walk_unchecked_q;
+  logic [WalkCountW-1:0] walk_older_q;
   logic [OverlayW-1:0] walk_overlay_q;
+  logic abort_due_q;
   logic flush_q;
   slp_rdo_err_e flush_code_q;
   logic [OwedW-1:0] owed_q;
@@ -145,7 +149,11 @@ module slp_rdo_port
   logic walk_err;
   slp_err_e walk_code;
   logic block_done;
+  logic walk_settled;
   logic walk_free;
+  logic walk_newer;
+  logic abort_request;
+  logic older_clear;
   logic queue_empty;
   logic wait_walk;
   logic wait_merge;
@@ -175,9 +183,13 @@ module slp_rdo_port
   assign rearm = flush_q || start_q;
   assign dec_begin_status = !tables_valid_i ? RdoErrTables : !base_valid_i ? RdoErrBase : RdoOk;
 
-  // a block of the next candidate waits until the walk has ended every block before it
-  assign walk_free = (walk_blocks_q == '0) ||
-      ((walk_overlay_q == cand_overlay_q) && (walk_blocks_q != WalkCountW'(WalkBlocks)));
+  // A block of the next candidate waits until every block in the H.265 walk has passed its
+  // record checks, or until the H.264 walk has ended them, so a walk error is always the newest
+  // candidate's.
+  assign walk_settled = hevc ? (walk_unchecked_q == '0) : (walk_blocks_q == '0);
+  assign walk_free = (walk_blocks_q != WalkCountW'(WalkBlocks)) &&
+      (walk_settled || (walk_overlay_q == cand_overlay_q));
+  assign walk_newer = (walk_blocks_q != '0) && (walk_overlay_q != cand_overlay_q);
 
   // setup checks: field ranges, then alignment, then tables
   always_comb begin
@@ -267,7 +279,7 @@ module slp_rdo_port
     take_block = 1'b0;
     wait_command = 1'b0;
     wait_overlay = 1'b0;
-    if (req_valid_i && awake_q && !rearm && !mem_hold_i) begin
+    if (req_valid_i && awake_q && !rearm && !abort_due_q && !mem_hold_i) begin
       unique case (op)
         ItemSetup, ItemSave, ItemDecBegin: begin
           if (cand_open_q) begin
@@ -478,10 +490,15 @@ module slp_rdo_port
       walk_err  = 1'b1;
       walk_code = avc_err_i.code;
     end
-    if (flush_q) begin
+    if (flush_q || abort_due_q) begin
       walk_err = 1'b0;
     end
   end
+
+  // The abort flushes the whole walk, so it waits until the blocks of earlier candidates have
+  // issued their last groups. No item is taken meanwhile.
+  assign abort_request = walk_err || flush_now || abort_due_q;
+  assign older_clear   = (walk_older_q == '0) || ((walk_older_q == WalkCountW'(1)) && block_done);
 
   function automatic slp_rdo_err_e walk_status(input slp_err_e code);
     unique case (code)
@@ -537,7 +554,10 @@ module slp_rdo_port
       cand_distortion_q <= '0;
       cand_index_q <= '0;
       walk_blocks_q <= '0;
+      walk_unchecked_q <= '0;
+      walk_older_q <= '0;
       walk_overlay_q <= '0;
+      abort_due_q <= 1'b0;
       flush_q <= 1'b0;
       flush_code_q <= RdoOk;
       owed_q <= '0;
@@ -611,23 +631,36 @@ module slp_rdo_port
         end
       end
 
-      // blocks in the walk, all of one candidate
+      // blocks in the walk, and those of candidates before the newest one
       if (take_block) begin
         walk_overlay_q <= cand_overlay_q;
       end
       walk_blocks_q <= walk_blocks_q + WalkCountW'(take_block) - WalkCountW'(block_done);
+      walk_unchecked_q <= walk_unchecked_q + WalkCountW'(take_block && hevc) -
+          WalkCountW'(hevc_checked_i);
+      if (take_block && walk_newer) begin
+        walk_older_q <= walk_blocks_q - WalkCountW'(block_done);
+      end else if (block_done && walk_older_q != '0) begin
+        walk_older_q <= walk_older_q - 1'b1;
+      end
 
-      // abort and re-arm the walk one cycle after the error
+      // abort and re-arm the walk once the earlier candidates' blocks have left it
       if (walk_err || flush_now) begin
-        flush_q <= 1'b1;
+        abort_due_q  <= 1'b1;
         flush_code_q <= walk_err ? walk_status(walk_code) : RdoErrRecordOrder;
+      end
+      if (abort_request && older_clear) begin
+        abort_due_q <= 1'b0;
+        flush_q <= 1'b1;
       end
       if (flush_q) begin
         if (walk_blocks_q != '0 && cand_status_q[walk_overlay_q] == RdoOk) begin
           cand_status_q[walk_overlay_q] <= flush_code_q;
         end
-        walk_blocks_q  <= '0;
-        header_due_q   <= 1'b0;
+        walk_blocks_q <= '0;
+        walk_unchecked_q <= '0;
+        walk_older_q <= '0;
+        header_due_q <= 1'b0;
         records_left_q <= '0;
       end
 
@@ -694,7 +727,7 @@ module slp_rdo_port
         stall_o.merge = 1'b1;
       end else if (wait_overlay) begin
         stall_o.overlay = 1'b1;
-      end else if (wait_walk || flush_q) begin
+      end else if (wait_walk || flush_q || abort_due_q) begin
         stall_o.walk = 1'b1;
       end else begin
         stall_o.request = 1'b1;
@@ -709,8 +742,12 @@ module slp_rdo_port
   `SLP_ASSERT(owed_taken, rsp_taken_i |-> owed_q != '0 || end_cand || close_dec || issue)
   `SLP_ASSERT(command_when_settled, cmd_valid_o |-> owed_q == '0 && !dec_open_q)
   `SLP_ASSERT(claim_with_begin, claim_o |-> claim_ready_i && !cand_open_q && dec_open_q)
-  `SLP_ASSERT(walk_one_candidate,
-              take_block && walk_blocks_q != '0 |-> walk_overlay_q == cand_overlay_q)
+  `SLP_ASSERT(walk_next_checked, take_block && walk_newer |-> hevc && walk_unchecked_q == '0)
+  `SLP_ASSERT(walk_err_unchecked, hevc && hevc_err_i.valid && !flush_q |-> walk_unchecked_q != '0)
+  `SLP_ASSERT(checked_counted, hevc_checked_i |-> walk_unchecked_q != '0)
+  `SLP_ASSERT(unchecked_in_walk, walk_unchecked_q <= walk_blocks_q)
+  `SLP_ASSERT(older_in_walk, walk_older_q <= walk_blocks_q)
+  `SLP_ASSERT(abort_own_blocks, flush_q |-> walk_older_q == '0)
   `SLP_ASSERT(walk_quiet_on_abort, flush_q |-> !take_block && !take_record && !block_done)
   `SLP_ASSERT(block_done_counted, block_done |-> walk_blocks_q != '0)
   `SLP_ASSERT(one_close, !(end_cand && close_dec))

@@ -111,17 +111,40 @@ and end entries load their marks when the mark register is free.
 Walk hand-off
 -------------
 
-Every block in a walk belongs to one candidate. A residual item of another
-candidate is held until every block in the walk has issued its last group,
-so a walk error never reaches a block of another candidate. A unit item is
-taken by ``slp_avc_enc`` only between blocks, which places it after every
-block before it.
+The port counts the blocks it has handed to the walk and not yet seen end
+(``done_i``), and keeps the overlay of the newest candidate among them. A
+residual item of that candidate is handed over while fewer than
+``WalkBlocks`` blocks are in the walk. A residual item of another candidate
+waits for a condition that depends on the walk:
+
+* ``slp_hevc_enc`` takes the block once every block in the walk has passed
+  its record checks. The port counts the blocks handed to it against its
+  ``hevc_checked_i`` pulses, and the block is handed over when the two
+  counts are equal.
+* ``slp_avc_enc`` takes the block once every block in the walk has issued
+  its last group.
+
+The H.265 walk checks its blocks in order and raises no error for a block
+after that block's checked pulse. Every walk error therefore belongs to the
+newest candidate in the walk, while the blocks of earlier candidates only
+issue their groups. A unit item is taken by ``slp_avc_enc`` only between
+blocks, which places it after every block before it.
 
 A walk error (``err_i`` of the walk of the set standard) or a block whose
 records cannot arrive any more (a record order error or a closure while
-beats are due) aborts the walk in the next cycle: ``walk_abort_o`` and
-``walk_start_o`` are pulsed together, which flushes and re-arms the walk.
-The candidate that owns the walk's blocks takes the walk error mapped as
+beats are due) aborts the walk: ``walk_abort_o`` and ``walk_start_o`` are
+pulsed together, which flushes and re-arms the walk. Because the flush
+clears every stage, the abort waits until each block of an earlier candidate
+has issued its last group. When the port hands over the first block of a
+candidate, it notes the number of blocks still in the walk, and each done
+pulse takes one off that number. The abort is pulsed in the cycle after the
+error if the number is zero, and otherwise in the cycle after the done pulse
+that brings it to zero. No item is taken while the abort waits.
+``slp_hevc_enc`` is built with ``DrainOnHalt`` set, so its emit stage goes
+on issuing the checked items after the error, and with ``BlockGroups`` set,
+so no group holds bins of two blocks.
+
+The candidate that owns the newest blocks takes the walk error mapped as
 below, unless it already holds an error. Its block entries in the queue are
 then dead. They send no group, except that a dead entry carrying ``last``
 sends an empty group and the end mark. A group already staged from a block
@@ -155,8 +178,8 @@ follows the decision's commit flag whatever its status.
 this order of precedence: a group held by the cost engine or by its end mark
 (``pick``), a setup or save waiting or the memory unit holding the port
 (``command``), a commit hold (``merge``), a candidate begin waiting for an
-overlay (``overlay``), a block entry without a staged group or a walk abort
-(``walk``), and otherwise ``request``. ``idle_o`` is high when no decision is
+overlay (``overlay``), a block entry without a staged group or a walk abort,
+waiting or under way (``walk``), and otherwise ``request``. ``idle_o`` is high when no decision is
 open, no result is owed, the queue and the walks hold nothing and no item is
 taken in the cycle.
 
@@ -219,6 +242,9 @@ Ports
    * - ``hevc_done_i``, ``hevc_err_i``
      - in
      - block done pulse and error event of ``slp_hevc_enc``
+   * - ``hevc_checked_i``
+     - in
+     - pulse of ``slp_hevc_enc`` for a block that passed its record checks
    * - ``avc_resid_valid_o``, ``avc_resid_ready_i``
      -
      - residual request to ``slp_avc_enc``
@@ -250,10 +276,12 @@ depth and the number of blocks handed to a walk and not yet ended.
 Known limits
 ------------
 
-A candidate that begins with a residual block waits for the walk to end the
-blocks of the candidate before it, so its first walk group follows after the
-walk's latency. Syntax bins at the start of the candidate fill that gap, and
-the H.264 walk takes one block at a time in any case.
+In an H.264 setup, a candidate that begins with a residual block waits for
+the walk to end the blocks of the candidate before it, so its first walk
+group follows after the walk's latency. The H.264 walk takes one block at a
+time in any case. A walk error that meets blocks of an earlier candidate in
+the H.265 walk holds the request stream until those blocks have issued their
+groups.
 
 Verification
 ------------
@@ -267,7 +295,10 @@ with the H.264 neighbor and own flags of each unit loaded into the model.
 It covers strays and missing items of every kind, the candidate limit,
 every candidate error of the port and of the walks, setups with each field
 error, misaligned setups and saves, and decisions with the tables or the
-base invalid. It checks that commands are issued only once every earlier
+base invalid. In an H.265 setup, one phase opens each candidate with a block
+while a block of the candidate before it is still in the walk, fails that
+block with each walk error or with missing records, and ends blocks on the
+significance flags of an empty sub-block 0. It checks that commands are issued only once every earlier
 result was taken, that no group of a decision is costed before every
 earlier committing decision is done, and that no group or mark is lost or
 duplicated.

@@ -51,6 +51,7 @@ module tb_rdo_port;
   logic hevc_group_valid;
   logic hevc_group_ready;
   logic hevc_done;
+  logic hevc_checked;
   logic hevc_done_cbf;
   logic [SbCountW-1:0] hevc_done_sb_count;
   slp_err_ev_t hevc_err;
@@ -109,6 +110,7 @@ module tb_rdo_port;
       .hevc_group_valid_i(hevc_group_valid),
       .hevc_group_ready_o(hevc_group_ready),
       .hevc_done_i       (hevc_done),
+      .hevc_checked_i    (hevc_checked),
       .hevc_err_i        (hevc_err),
       .avc_resid_valid_o (avc_resid_valid),
       .avc_resid_ready_i (avc_resid_ready),
@@ -128,7 +130,10 @@ module tb_rdo_port;
       .idle_o            (idle)
   );
 
-  slp_hevc_enc u_hevc (
+  slp_hevc_enc #(
+      .DrainOnHalt(1'b1),
+      .BlockGroups(1'b1)
+  ) u_hevc (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .job_start_i    (walk_start),
@@ -147,6 +152,7 @@ module tb_rdo_port;
       .done_cbf_o     (hevc_done_cbf),
       .done_sb_count_o(hevc_done_sb_count),
       .err_o          (hevc_err),
+      .checked_o      (hevc_checked),
       .idle_o         (hevc_idle)
   );
 
@@ -1195,6 +1201,73 @@ module tb_rdo_port;
     settle();
   endtask
 
+  // H.265 candidates that open with a block while the block before is still in the walk, and
+  // fail in that block, so the abort waits for the earlier candidate's groups
+  task automatic test_walk_overlap(int unsigned decisions);
+    slp_block blk;
+    slp_rec_hdr_t hdr;
+    bit open_next;
+    int unsigned count;
+    int unsigned kind;
+    phase = "walk overlap";
+    add_setup(StdHevc, 25, 0, SrcInit, '0, 0, 1);
+    repeat (decisions) begin
+      add_dec_begin(gen.below(65536), gen.below(1 << 20), gen.chance(50));
+      open_next = 0;
+      count = gen.range(2, 6);
+      repeat (count) begin
+        if (!open_next) add_cand_begin(gen.next());
+        open_next = 0;
+        kind = gen.below(8);
+        unique case (kind)
+          0: begin
+            blk = random_hevc_block(1);
+            hdr = blk.header();
+            hdr.blk_tag = hdr.blk_tag + 1;
+            add_block(blk, RdoErrRecordField, 0, hdr, 1);
+          end
+          1: begin
+            blk = gen.hevc_block(3, 0, 0, 0, 1, 22, gen.below(65536));
+            blk.clear();
+            blk.set(5, 5, 3);
+            blk.set(5, 1, -2);
+            blk.set(1, 5, 4);
+            add_block(blk, RdoErrRecordEmpty, 0, '0, 0, 3);
+          end
+          2: begin
+            blk = gen.hevc_block(2, 0, 0, 0, 0, 22, gen.below(65536));
+            blk.clear();
+            blk.set(0, 0, 1);
+            blk.set(3, 3, 2);
+            add_block(blk, RdoErrSignParity);
+          end
+          3: begin
+            add_block(gen.hevc_block(4, 0, 0, 0, 1, 18, gen.below(65536)), RdoOk, gen.range(1, 2));
+            if (gen.chance(50)) begin
+              add_cand_begin(gen.next());
+              open_next = 1;
+            end
+          end
+          4: begin
+            // the block ends on the sig flags of an empty DC sub-block
+            blk = gen.hevc_block(3, gen.below(3), gen.below(3), 0, 1, 22, gen.below(65536));
+            blk.clear();
+            blk.set(gen.range(4, 7), gen.range(4, 7), gen.range(1, 3));
+            add_block(blk);
+          end
+          default: begin
+            add_block(gen.hevc_block(5, 0, 0, 0, 1, gen.range(14, 22), gen.below(65536)));
+          end
+        endcase
+        if (!open_next && kind != 4 && gen.chance(30)) add_block(random_hevc_block(1));
+        if (!open_next) add_cand_end();
+      end
+      if (open_next) add_cand_end();
+      add_dec_end();
+    end
+    settle();
+  endtask
+
   // tables and base invalid, and setup checks
   task automatic test_setup_errors();
     phase = "setup errors";
@@ -1259,6 +1332,9 @@ module tb_rdo_port;
     test_candidate_errors();
     test_setup_errors();
     set_backpressure(0, 0, 0);
+    test_walk_overlap(12);
+    set_backpressure(50, 30, 20);
+    test_walk_overlap(12);
     test_clean(8);
 
     $display(

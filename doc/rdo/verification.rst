@@ -193,9 +193,13 @@ decision it fell in. A test also fails on any assertion of the design.
      - candidate errors table
    * - ``rdo_err_record``
      - a non-record item before the last record of a block, a record that
-       no residual item expects, header fields that disagree with the
-       residual item, a listed sub-block with no nonzero coefficient and a
-       sign hiding parity violation
+       no residual item expects, H.265 header fields that disagree with the
+       residual item (magic, tag, standard, size, scan, bypass, an uncoded
+       block with and without the beats of its sub-blocks behind it, a
+       sub-block outside the block), a listed sub-block with no nonzero
+       coefficient, a sign hiding parity violation, and H.264 blocks with a
+       coefficient in an unused slot, an empty listed block, ``cbf`` 0 with
+       a listed block and a header of another block
      - candidate errors table
    * - ``rdo_walk_error_next``
      - a candidate whose last block fails late (its last listed sub-block

@@ -448,6 +448,7 @@ module slp_rdo_test_err;
                              input slp_rdo_item damaged[$], input bit ended = 0);
     slp_rdo_item list[$];
     list.push_back(dec_begin());
+    note($sformatf("decision %0d: %s", list[0].tag, what));
     list.push_back(slp_rdo_item::cand_begin(gen().below(1000)));
     if (standard == StdAvc)
       list.push_back(slp_rdo_item::unit_item(tb_rdo.u_env.stim.avc_unit(AvcInit), '0, '0));
@@ -514,8 +515,9 @@ module slp_rdo_test_err;
     items.push_back(slp_rdo_item::record_beat(beats[1]));
     record_case(StdHevc, "a record after the block's last", RdoCodeRecordOrder, items);
 
-    // header fields that disagree: magic, tag, standard, size
-    for (int unsigned k = 0; k < 4; k++) begin
+    // header fields that disagree: magic, tag, standard, size, scan, bypass, an uncoded
+    // block, and a listed sub-block outside an 8x8 block with its count raised to match
+    for (int unsigned k = 0; k < 9; k++) begin
       blk = dense_block(3, 20 + k);
       beats.delete();
       blk.records(beats);
@@ -524,9 +526,21 @@ module slp_rdo_test_err;
         0: hdr.magic = 4'h5;
         1: hdr.blk_tag = hdr.blk_tag + 1;
         2: hdr.standard = 1'b0;
-        default: hdr.size_or_cat = 3'd4;
+        3: hdr.size_or_cat = 3'd4;
+        4: hdr.scan_idx = 2'd1;
+        5: hdr.tq_bypass = 1'b1;
+        6, 8: begin
+          hdr.cbf = 1'b0;
+          hdr.sb_count = '0;
+          hdr.bitmap = '0;
+        end
+        default: begin
+          hdr.bitmap[5] = 1'b1;
+          hdr.sb_count = hdr.sb_count + 1;
+        end
       endcase
       beats[0] = slp_beat_t'(hdr);
+      if (k == 8) beats = beats[0:0];
       items.delete();
       items.push_back(slp_rdo_item::residual(blk.resid()));
       foreach (beats[b]) items.push_back(slp_rdo_item::record_beat(beats[b]));
@@ -553,8 +567,45 @@ module slp_rdo_test_err;
     block(blk, items);
     record_case(StdHevc, "a sign hiding parity violation", RdoCodeSignParity, items);
 
-    // H.264 header that disagrees with its residual item
+    // H.264 blocks: a coefficient in the unused slot of an AC block and of a chroma DC
+    // block, a listed block without a nonzero coefficient, and cbf 0 with a listed block
     setup(StdAvc);
+    for (int unsigned k = 0; k < 4; k++) begin
+      case (k)
+        0: begin
+          blk = slp_block::avc(1, 3, 0, 41 + k);
+          blk.coef[5] = 2;
+          blk.coef[0] = 1;
+        end
+        1: begin
+          blk = slp_block::avc(3, 0, 2, 41 + k);
+          blk.coef[1] = -1;
+          blk.coef[6] = 1;
+        end
+        default: begin
+          blk = slp_block::avc(2, 9, 0, 41 + k);
+          blk.coef[4] = 3;
+        end
+      endcase
+      beats.delete();
+      blk.records(beats);
+      hdr = slp_rec_hdr_t'(beats[0]);
+      if (k == 2) begin
+        beats[1] = '0;
+        beats[2] = '0;
+      end
+      if (k == 3) begin
+        hdr.cbf = 1'b0;
+        beats[0] = slp_beat_t'(hdr);
+      end
+      items.delete();
+      items.push_back(slp_rdo_item::residual(blk.resid()));
+      foreach (beats[b]) items.push_back(slp_rdo_item::record_beat(beats[b]));
+      record_case(StdAvc, $sformatf("H.264 block case %0d", k), (k == 2) ? RdoCodeRecordEmpty :
+                                                                      RdoCodeRecordField, items);
+    end
+
+    // H.264 header that disagrees with its residual item
     blk = gen().avc_block(2, 5, 0, 40);
     blk.coef[1] = 3;
     beats.delete();

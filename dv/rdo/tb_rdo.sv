@@ -221,6 +221,32 @@ module tb_rdo;
             irq));
   end
 
+`ifdef SLP_GATES
+  // A netlist starts with every register unknown, so once the first reset edge has
+  // passed an unknown control output means a register that the reset does not reach.
+  logic [8:0] control_outputs;
+
+  assign control_outputs = {
+    pready, arvalid, awvalid, wvalid, rready, bready, req_ready, rsp_valid, irq
+  };
+
+  control_outputs_known :
+  assert property (@(posedge clk_i) cycle > 0 |-> !$isunknown(control_outputs))
+  else
+    fail($sformatf(
+         "control outputs unknown: pready %b arvalid %b awvalid %b wvalid %b rready %b bready %b request ready %b result valid %b irq %b",
+         pready,
+         arvalid,
+         awvalid,
+         wvalid,
+         rready,
+         bready,
+         req_ready,
+         rsp_valid,
+         irq
+         ));
+`endif
+
   // AXI attributes and IDs
   always @(posedge clk_i) begin
     if (rst_ni && since_reset >= 8) begin

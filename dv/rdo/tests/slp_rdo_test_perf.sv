@@ -34,7 +34,10 @@ module slp_rdo_test_perf;
   longint unsigned span_cycles = 0;
   slp_rdo_stall_t cause;
 
+  // a netlist has no stall cause net, so its counts stay zero
+`ifndef SLP_GATES
   assign cause = `SLP_RDO_STALL;
+`endif
 
   always @(posedge tb_rdo.clk_i) begin
     if (measuring && tb_rdo.rst_ni) begin

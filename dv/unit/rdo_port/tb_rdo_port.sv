@@ -865,6 +865,7 @@ module tb_rdo_port;
       end
       if ($countones(stall) > 1) fail("more than one stall cause");
       if ((group_valid && group_ready) && stall != '0) fail("stall cause with a group");
+      if (!(group_valid && group_ready) && stall == '0) fail("no stall cause without a group");
     end
   end
 
@@ -1268,6 +1269,22 @@ module tb_rdo_port;
     settle();
   endtask
 
+  // a candidate closed by a setup while the walk still issues the block of the one before
+  task automatic test_close_behind_walk(int unsigned decisions);
+    phase = "close behind walk";
+    add_setup(StdHevc, 22, 0, SrcInit);
+    repeat (decisions) begin
+      add_dec_begin(gen.below(65536), gen.below(1 << 20), gen.chance(50));
+      add_cand_begin(gen.next());
+      add_block(gen.hevc_block(5, 0, 0, 0, 1, gen.range(14, 18), gen.below(65536)));
+      add_cand_end();
+      add_cand_begin(gen.next());
+      add_setup(StdHevc, 22, 0, SrcKeep);
+    end
+    random_decision(2, 3);
+    settle();
+  endtask
+
   // tables and base invalid, and setup checks
   task automatic test_setup_errors();
     phase = "setup errors";
@@ -1336,6 +1353,8 @@ module tb_rdo_port;
     set_backpressure(50, 30, 20);
     test_walk_overlap(12);
     test_clean(8);
+    set_backpressure(60, 0, 0);
+    test_close_behind_walk(4);
 
     $display(
         "groups %0d candidates %0d stall cycles request %0d walk %0d overlay %0d merge %0d command %0d pick %0d",

@@ -174,7 +174,8 @@ decision it fell in. A test also fails on any assertion of the design.
        outside a candidate; op codes 12 to 15 outside a decision, inside a
        decision and inside a candidate; each is dropped as
        ``RdoErrStray``, and the decision it falls in answers that status
-       with no commit
+       with no commit. A stray item in a decision that already holds an
+       error, and a closer after a stray item, keep the earlier status
      - RD3, framing table
    * - ``rdo_err_framing``
      - a missing candidate end (a candidate begin inside a candidate), a
@@ -252,6 +253,10 @@ decision it fell in. A test also fails on any assertion of the design.
        costed from the saved set. A decision behind a save whose responses
        are held is taken whole while its results wait behind the save's
      - concurrent events table, RD2
+   * - ``rdo_err_saturate``
+     - J at and above 2^32 − 1 from the distortion and from λ·R, R of
+       exactly 2^32 and one bin below it, and two candidates of equal J
+     - rate and cost
    * - ``rdo_table_base``
      - ``TABLE_BASE`` written while a load runs (the load keeps its base),
        and between a load and an initial-state setup (the setup reads the

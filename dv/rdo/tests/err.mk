@@ -1,7 +1,7 @@
 RDO_TEST_FILES += dv/rdo/tests/slp_rdo_test_err.sv dv/rdo/tests/slp_rdo_test_reset.sv
 RDO_TESTS += rdo_err_stray rdo_err_framing rdo_err_candidate rdo_err_record rdo_err_setup \
 	rdo_err_axi rdo_err_bus_timeout rdo_err_counters rdo_result_hold rdo_save_setup \
-	rdo_reset_decision rdo_reset_load rdo_reset_save rdo_table_base
+	rdo_reset_decision rdo_reset_load rdo_reset_save rdo_table_base rdo_err_saturate
 
 # The cross-block test runs slp_rdo and slp_cabac_enc over one memory in a top level of
 # its own. Both file lists name the shared packages and walks, so each file is kept once.

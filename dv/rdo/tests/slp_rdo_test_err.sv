@@ -36,6 +36,7 @@ module slp_rdo_test_err;
       "rdo_result_hold": result_hold();
       "rdo_save_setup": save_setup();
       "rdo_table_base": table_base();
+      "rdo_err_saturate": saturate();
       default: found = 0;
     endcase
   endtask
@@ -180,6 +181,20 @@ module slp_rdo_test_err;
         with_clean(standard, list);
       end
 
+      // a stray item keeps an earlier status: a decision closed after a stray, and a
+      // stray after a closed candidate
+      list.delete();
+      list.push_back(dec_begin());
+      whole_candidate(standard, list);
+      list.push_back(any_item(RdoOpTerminate));
+      open_candidate(standard, list);
+      list.push_back(dec_begin());
+      whole_candidate(standard, list);
+      open_candidate(standard, list);
+      list.push_back(slp_rdo_item::dec_end());
+      list.push_back(any_item(RdoOpCandEnd));
+      with_clean(standard, list);
+
       // right after the decision begin, and just before its end
       list.delete();
       list.push_back(dec_begin());
@@ -303,11 +318,13 @@ module slp_rdo_test_err;
     slp_block blk;
     int unsigned bad_counts[$];
 
-    // a decision and a setup before any table load, then a decision before any setup
+    // a decision and a setup before any table load, then a decision before any setup;
+    // a stray item inside keeps the decision's status
     list.delete();
     list.push_back(setup_item(StdHevc));
     list.push_back(dec_begin());
     whole_candidate(StdHevc, list);
+    list.push_back(any_item(14));
     whole_candidate(StdHevc, list);
     list.push_back(slp_rdo_item::dec_end());
     send_and_drain(list);
@@ -1100,6 +1117,61 @@ module slp_rdo_test_err;
 
     mem_cfg = '{1, 40, 1, 40, 70, 70, 75, 20, 20, 50};
     tb_rdo.u_env.host.check_registers("save then setup");
+  endtask
+
+  // R and J at and beyond their 32 bits, and a tie
+  task automatic saturate();
+    slp_rdo_item list[$];
+    longint unsigned items;
+
+    start(StdHevc);
+    list.push_back(slp_rdo_item::dec_begin(tb_rdo.u_env.host.take_tag(), (1 << LambdaW) - 1, 1));
+
+    // J: a distortion at the top, then lambda times 65,536 bypass bins, just below 2^32,
+    // and 65,537, just above
+    list.push_back(slp_rdo_item::cand_begin(32'hFFFF_FF00));
+    list.push_back(slp_rdo_item::regular(7, 1));
+    list.push_back(slp_rdo_item::cand_end());
+    for (int unsigned k = 0; k < 2; k++) begin
+      list.push_back(slp_rdo_item::cand_begin(0));
+      for (int unsigned i = 0; i < 4095 + k; i++) list.push_back(slp_rdo_item::bypass(16, i));
+      list.push_back(slp_rdo_item::bypass((k == 0) ? 16 : 1, 3));
+      list.push_back(slp_rdo_item::cand_end());
+    end
+
+    // R: 2^20 bypass bins cost exactly 2^32, one bin fewer does not saturate; lambda is
+    // the smallest step, so J stays below its limit
+    list.push_back(slp_rdo_item::dec_end());
+    list.push_back(slp_rdo_item::dec_begin(tb_rdo.u_env.host.take_tag(), 1, 1));
+    for (int unsigned k = 0; k < 2; k++) begin
+      list.push_back(slp_rdo_item::cand_begin(5));
+      items = (1 << 16) - 1;
+      for (longint unsigned i = 0; i < items; i++) list.push_back(slp_rdo_item::bypass(16, 32'(i)));
+      list.push_back(slp_rdo_item::bypass(15 + k, 1));
+      list.push_back(slp_rdo_item::cand_end());
+    end
+    list.push_back(slp_rdo_item::dec_end());
+    tb_rdo.u_env.host.drain();
+    tb_rdo.u_env.host.send(list);
+    for (int unsigned k = 0; k < 7; k++)
+      check(tb_rdo.u_env.model.expected[k].saturated == (k inside {0, 2, 5}), $sformatf(
+            "test construction: result %0d saturated %0d", k,
+            tb_rdo.u_env.model.expected[k].saturated));
+    tb_rdo.u_env.host.drain();
+
+    // two candidates of equal cost: the earlier one wins
+    list.delete();
+    list.push_back(slp_rdo_item::dec_begin(tb_rdo.u_env.host.take_tag(), 256, 1));
+    for (int unsigned k = 0; k < 3; k++) begin
+      list.push_back(slp_rdo_item::cand_begin((k == 2) ? 4096 : 0));
+      if (k != 2) list.push_back(slp_rdo_item::bypass(16, k));
+      list.push_back(slp_rdo_item::cand_end());
+    end
+    list.push_back(slp_rdo_item::dec_end());
+    send_and_drain(list);
+    list.delete();
+    with_clean(StdHevc, list);
+    tb_rdo.u_env.host.check_registers("saturation");
   endtask
 
   // TABLE_BASE written while a load runs, and between a load and an initial-state setup

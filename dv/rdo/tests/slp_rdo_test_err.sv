@@ -422,11 +422,25 @@ module slp_rdo_test_err;
       with_clean(StdHevc, list);
     end
 
+    // a unit item inside an H.265 candidate is ignored
+    list.delete();
+    list.push_back(dec_begin());
+    list.push_back(slp_rdo_item::cand_begin(gen().below(1000)));
+    list.push_back(slp_rdo_item::regular(HevcCbfLuma, 1));
+    list.push_back(any_item(RdoOpUnit));
+    block(gen().hevc_block(3, 0, 1, 0, 1), list);
+    list.push_back(slp_rdo_item::cand_end());
+    list.push_back(slp_rdo_item::dec_end());
+    with_clean(StdHevc, list);
+
     // H.264: a residual before the candidate's unit, and categories and indices out of range
     setup(StdAvc);
     for (int unsigned k = 0; k < 5; k++) begin
       list.delete();
       list.push_back(dec_begin());
+
+      // the unit of an earlier candidate does not serve this one
+      if (k == 0) whole_candidate(StdAvc, list);
       list.push_back(slp_rdo_item::cand_begin(gen().below(1000)));
       resid = '0;
       resid.cat = 2;

@@ -212,7 +212,7 @@ module slp_rdo_test_cross
     sets_checked++;
   endfunction
 
-  // slp_cabac_enc: rings, interrupts and its engine enabled
+  // slp_cabac_enc: rings and its engine enabled
   task automatic encoder_start();
     give_memory(1);
     reg_write(1, RegDescBaseLo, DescRingAddr[31:0]);

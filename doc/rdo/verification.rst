@@ -236,7 +236,8 @@ decision it fell in. A test also fails on any assertion of the design.
      - ``FIRST_ERROR`` code and tag over a sequence of errors, its clear
        and a new capture, ``ERROR_COUNT``, ``DECISION_COUNT``,
        ``CANDIDATE_COUNT`` and the three bin counters against the model,
-       and ``COUNT_CLEAR``
+       ``COUNT_CLEAR``, and ``irq_o`` as ``ERROR`` is enabled, cleared and set
+       again
      - registers
    * - ``rdo_result_hold``
      - a save and a setup behind a decision whose results are held issue no
@@ -261,7 +262,9 @@ decision it fell in. A test also fails on any assertion of the design.
      - ``TABLE_BASE`` written while a load runs (the load keeps its base),
        and between a load and an initial-state setup (the setup reads the
        blocks at the new base), with a second image whose costs and
-       initial states differ
+       initial states differ; a table load whose ``CTRL`` write meets a
+       decision begin taken in the same cycle (rejected, or run first where
+       the block holds the item back)
      - concurrent events table
    * - ``rdo_load_race``
      - a ``CTRL.TABLE_LOAD`` write placed in the cycle that a setup, a

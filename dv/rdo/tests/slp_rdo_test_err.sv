@@ -965,11 +965,19 @@ module slp_rdo_test_err;
     send_and_drain(list);
     tb_rdo.u_env.host.check_registers("first error outside a decision");
 
+    // the interrupt line follows IRQ_STATUS and IRQ_ENABLE
+    check(tb_rdo.irq === 1'b0, "irq high with IRQ_ENABLE at 0");
+    tb_rdo.u_env.host.reg_write(RdoRegIrqEnable, 32'(1) << RdoIrqError);
+    tb_rdo.u_env.host.cycles(2);
+    check(tb_rdo.irq === 1'b1, "irq low with ERROR set and enabled");
+
     // clear the capture and the interrupt, then an error inside a decision
     tb_rdo.u_env.host.reg_write(RdoRegFirstError, 32'(1) << RdoFirstErrorValid);
     tb_rdo.u_env.model.first_valid = 0;
     tb_rdo.u_env.host.reg_write(RdoRegIrqStatus, 32'(1) << RdoIrqError);
     tb_rdo.u_env.model.irq_error = 0;
+    tb_rdo.u_env.host.cycles(2);
+    check(tb_rdo.irq === 1'b0, "irq high after ERROR was cleared");
     tb_rdo.u_env.host.check_registers("first error cleared");
     list.delete();
     clean_decision(StdHevc, list);
@@ -984,6 +992,7 @@ module slp_rdo_test_err;
     open_candidate(StdHevc, list);
     list.push_back(slp_rdo_item::dec_end());
     send_and_drain(list);
+    check(tb_rdo.irq === 1'b1, "irq low after a new error");
     tb_rdo.u_env.host.check_registers("first error inside a decision");
 
     // the counters restart from zero, and the capture is kept
@@ -1236,6 +1245,71 @@ module slp_rdo_test_err;
     clean_decision(StdHevc, list);
     send_and_drain(list);
     tb_rdo.u_env.host.check_registers("table base");
+    load_meets_item();
+  endtask
+
+  slp_rdo_req_t met_item;
+
+  // A table load command whose access phase ends in the cycle that the idle block takes
+  // a decision begin is rejected. The design may instead hold the item back in that
+  // cycle, and then the load runs first. The item is forced onto the stream from the
+  // access phase until it is taken.
+  task automatic load_meets_item();
+    slp_rdo_item list[$];
+    slp_rdo_item item;
+    logic [ApbDataW-1:0] value;
+    longint unsigned taken;
+    bit rejected;
+
+    tb_rdo.u_env.host.reg_write(RdoRegIrqStatus, '1);
+    tb_rdo.u_env.model.irq_error = 0;
+    tb_rdo.u_env.model.irq_table_error = 0;
+    tb_rdo.u_env.host.cycles(4);
+    item = dec_begin();
+    met_item = to_req(item, tb_rdo.u_env.rng);
+    tb_rdo.u_apb.idle_pct = 0;
+    @(posedge tb_rdo.clk_i);
+    fork
+      tb_rdo.u_apb.write(RdoRegCtrl, 32'(1) << RdoCtrlTableLoad);
+      begin
+        // forced between edges, so the block first sees the item at the write's edge
+        @(posedge tb_rdo.clk_i);
+        @(negedge tb_rdo.clk_i);
+        force tb_rdo.req = met_item;
+        force tb_rdo.req_valid = 1'b1;
+        do @(posedge tb_rdo.clk_i); while (tb_rdo.req_ready !== 1'b1);
+        taken = cycle;
+        @(negedge tb_rdo.clk_i);
+        force tb_rdo.req_valid = 1'b0;
+        @(negedge tb_rdo.clk_i);
+        release tb_rdo.req_valid;
+        release tb_rdo.req;
+      end
+    join
+    rejected = taken == tb_rdo.u_apb.last_done_cycle;
+    note($sformatf("decision begin taken %0d cycles after the CTRL write",
+                   taken - tb_rdo.u_apb.last_done_cycle));
+    if (rejected) tb_rdo.u_env.model.table_load_rejected();
+    else tb_rdo.u_env.model.table_load();
+    tb_rdo.u_env.model.item(item);
+    tb_rdo.u_env.host.cycles(20);
+    tb_rdo.u_env.host.reg_read(RdoRegIrqStatus, value);
+    check(value[RdoIrqTableError] == rejected && value[RdoIrqTableDone] == !rejected, $sformatf(
+          "IRQ_STATUS %h after a table load with an item taken %0d cycles after it", value,
+          taken - tb_rdo.u_apb.last_done_cycle));
+    tb_rdo.u_env.host.reg_read(RdoRegStatus, value);
+    check(value[RdoStatusTablesValid] && !value[RdoStatusTableLoading], $sformatf(
+          "STATUS %h after a table load with an item taken at its write", value));
+    tb_rdo.u_env.host.reg_write(RdoRegIrqStatus, 32'(1) << RdoIrqTableDone);
+    tb_rdo.u_env.model.irq_table_done = 0;
+
+    // the decision goes on from the item that was taken
+    list.delete();
+    whole_candidate(StdHevc, list);
+    whole_candidate(StdHevc, list);
+    list.push_back(slp_rdo_item::dec_end());
+    send_and_drain(list);
+    tb_rdo.u_env.host.check_registers("table load in the cycle of an item");
   endtask
 
 endmodule

@@ -89,7 +89,7 @@ top-ci: $(filter $(TB_BUILD)/sim-%,$(TB_RESULTS))
 	@dv/tests/summary.sh $^
 
 # mutants: the drawn one-line faults of every admitted unit, each on its own copy
-MUTANT_UNITS := axi job port arith bits ctx avc hevc nbr
+MUTANT_UNITS := axi job port arith bits ctx avc hevc nbr rdo_cost rdo_port rdo_pick rdo_mem rdo_regs
 
 mutants:
 	dv/mutants/run.sh dv/mutants/mutants.tsv "$(MUTANT_UNITS)" $(BUILD)/mutants

@@ -83,6 +83,7 @@ unit-%:
 -include formal/formal.mk
 -include dv/coverage.mk
 -include syn/flow.mk
+-include syn/rdo.mk
 
 # top-level tests in the simulator; Verilator runs them under make coverage
 top-ci: $(filter $(TB_BUILD)/sim-%,$(TB_RESULTS))

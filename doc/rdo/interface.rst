@@ -384,8 +384,9 @@ Errors of the memory side
      - the setup or save answers ``RdoErrBusTimeout`` (a timed-out base
        read leaves the base invalid), ``STATUS.BUS_HANG`` and
        ``IRQ_STATUS.BUS_HANG`` are set; from then on every setup that reads
-       and every save answers ``RdoErrBusTimeout`` without a bus access and
-       table loads are rejected, until the pin reset
+       and every save answers ``RdoErrBusTimeout`` without a bus access,
+       whether the base is valid or not, and table loads are rejected,
+       until the pin reset
    * - AXI error response on a table load
      - tables invalid, ``IRQ_STATUS.TABLE_ERROR``
    * - a table load burst outstanding for ``BUS_TIMEOUT`` cycles

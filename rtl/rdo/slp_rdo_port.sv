@@ -115,6 +115,8 @@ module slp_rdo_port
   logic [WalkCountW-1:0] walk_older_q;
   logic [OverlayW-1:0] walk_overlay_q;
   logic abort_due_q;
+  logic [WalkCountW-1:0] pending_blocks_q;
+  logic replace_q;
   logic flush_q;
   slp_rdo_err_e flush_code_q;
   logic [OwedW-1:0] owed_q;
@@ -154,6 +156,15 @@ module slp_rdo_port
   logic walk_newer;
   logic abort_request;
   logic older_clear;
+  logic port_fail;
+  logic own_blocks;
+  logic walk_checked;
+  logic walk_header;
+  logic walk_wins;
+  logic [WalkCountW-1:0] open_blocks;
+  logic [WalkCountW-1:0] pending_blocks;
+  logic [WalkCountW-1:0] pending_d;
+  logic pending_clear;
   logic queue_empty;
   logic wait_walk;
   logic wait_merge;
@@ -490,13 +501,42 @@ module slp_rdo_port
       walk_err  = 1'b1;
       walk_code = avc_err_i.code;
     end
-    if (flush_q || abort_due_q) begin
+    if (flush_q || (abort_due_q && pending_blocks_q == '0)) begin
       walk_err = 1'b0;
     end
   end
 
+  // A port error of a candidate waits for the checks of that candidate's blocks in the walk,
+  // because their records came first. The block still waiting for records is left out, as it
+  // never completes, and of its checks only the header's can precede the port's error.
+  assign port_fail = (cand_err || (end_cand && end_status != RdoOk)) && !dropping;
+  assign own_blocks = (walk_blocks_q != '0) && (walk_overlay_q == cand_overlay_q);
+  assign walk_checked = hevc ? hevc_checked_i : block_done;
+  assign walk_header = !hevc || (walk_code == ErrRecordField);
+  assign open_blocks = hevc ? walk_unchecked_q : walk_blocks_q;
+  assign pending_blocks = open_blocks - WalkCountW'(records_due) - WalkCountW'(walk_checked);
+
+  assign walk_wins = walk_err && ((pending_blocks_q != '0) ||
+      (port_fail && own_blocks && (pending_blocks != '0 || walk_header)));
+
+  always_comb begin
+    pending_d = pending_blocks_q;
+    if (pending_blocks_q != '0 && walk_checked) begin
+      pending_d = pending_blocks_q - 1'b1;
+    end
+    if (port_fail && own_blocks) begin
+      pending_d = pending_blocks;
+    end
+    if (walk_err || flush_q) begin
+      pending_d = '0;
+    end
+  end
+
+  assign pending_clear = (pending_d == '0);
+
   // The abort flushes the whole walk, so it waits until the blocks of earlier candidates have
-  // issued their last groups. No item is taken meanwhile.
+  // issued their last groups, and until the pending blocks of its own candidate have passed their
+  // checks. No item is taken meanwhile.
   assign abort_request = walk_err || flush_now || abort_due_q;
   assign older_clear   = (walk_older_q == '0) || ((walk_older_q == WalkCountW'(1)) && block_done);
 
@@ -558,6 +598,8 @@ module slp_rdo_port
       walk_older_q <= '0;
       walk_overlay_q <= '0;
       abort_due_q <= 1'b0;
+      pending_blocks_q <= '0;
+      replace_q <= 1'b0;
       flush_q <= 1'b0;
       flush_code_q <= RdoOk;
       owed_q <= '0;
@@ -649,14 +691,22 @@ module slp_rdo_port
         abort_due_q  <= 1'b1;
         flush_code_q <= walk_err ? walk_status(walk_code) : RdoErrRecordOrder;
       end
-      if (abort_request && older_clear) begin
+      if (abort_request && older_clear && pending_clear) begin
         abort_due_q <= 1'b0;
         flush_q <= 1'b1;
       end
+
+      // a walk error on a pending block replaces the port's error at the abort
+      pending_blocks_q <= pending_d;
+      if (walk_wins) begin
+        replace_q <= 1'b1;
+      end
+
       if (flush_q) begin
-        if (walk_blocks_q != '0 && cand_status_q[walk_overlay_q] == RdoOk) begin
+        if (walk_blocks_q != '0 && (cand_status_q[walk_overlay_q] == RdoOk || replace_q)) begin
           cand_status_q[walk_overlay_q] <= flush_code_q;
         end
+        replace_q <= 1'b0;
         walk_blocks_q <= '0;
         walk_unchecked_q <= '0;
         walk_older_q <= '0;
@@ -750,6 +800,13 @@ module slp_rdo_port
   `SLP_ASSERT(abort_own_blocks, flush_q |-> walk_older_q == '0)
   `SLP_ASSERT(walk_quiet_on_abort, flush_q |-> !take_block && !take_record && !block_done)
   `SLP_ASSERT(block_done_counted, block_done |-> walk_blocks_q != '0)
+  `SLP_ASSERT(pending_in_walk, pending_blocks_q <= open_blocks)
+  `SLP_ASSERT(pending_once, port_fail && own_blocks |-> pending_blocks_q == '0)
+  `SLP_ASSERT(pending_failed, pending_blocks_q != '0 |-> cand_status_q[walk_overlay_q] != RdoOk)
+  `SLP_ASSERT(pending_before_next, take_block && walk_newer |-> pending_blocks_q == '0)
+  `SLP_ASSERT(pending_before_abort, flush_q |-> pending_blocks_q == '0)
+  `SLP_ASSERT(pending_walk_wins, walk_err && pending_blocks_q != '0 |=> replace_q)
+  `SLP_ASSERT(replace_until_abort, replace_q |-> abort_due_q || flush_q)
   `SLP_ASSERT(one_close, !(end_cand && close_dec))
   `SLP_ASSERT_KNOWN(ready_known, req_ready_o)
 

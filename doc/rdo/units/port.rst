@@ -64,7 +64,9 @@ inside a candidate, for example, closes the candidate, then the decision,
 then waits for the results owed to reach zero and issues its command. Each
 closure counts one result owed. The outcomes follow the framing and error
 tables of the slp_rdo interface specification. A status once set is kept, so
-a candidate closed after an error reports that error.
+a candidate closed after an error reports that error. The one exception is a
+walk error that replaces an error of the port, as described under walk
+hand-off.
 
 A candidate begin claims the overlay on ``claim_overlay_i`` by pulsing
 ``claim_o`` and waits while ``claim_ready_i`` is low. The 257th candidate
@@ -164,6 +166,32 @@ that ended before the abort is kept.
      - ``RdoErrRecordOrder``
    * - any other code
      - ``RdoErrRecordField``
+
+An error that the port finds in a candidate (a context range, field or
+record order error, or a closure) can meet blocks of the same candidate that
+the walk has not finished checking. Their records came first in request
+order, so a walk error in one of them sets the status. With its error the
+port notes the number of pending blocks: the candidate's blocks handed to
+``slp_hevc_enc`` and not yet checked, or handed to ``slp_avc_enc`` and not
+yet ended, less the block whose records are still due. Each
+``hevc_checked_i`` pulse, or each done pulse in an H.264 setup, takes one off
+the number. A walk error while the number is not zero is mapped as above and
+replaces the port's status at the abort. An abort caused by records that
+cannot arrive also waits until the number is zero or the walk has reported
+an error. A port error that needs no abort lets later items through, and the
+next candidate's first block waits for the checks as before.
+
+The wait is bounded. The port counts the beats of a block from its header
+as the walk does, so every pending block already holds all of its records
+and the walk checks it without further items. The block whose records are
+still due never completes and is not waited for. Of its checks only the
+header check can come before the port's error, and both walks report it in
+the cycle after the header beat is taken, which is no later than the cycle of
+the port's error. A walk error in that cycle therefore wins when pending
+blocks remain or when it is a header error (any H.264 error, or
+``ErrRecordField`` of the H.265 walk). A sub-block error of the incomplete
+block does not, so the port's error stands, as it does once the abort
+is under way.
 
 Holds
 -----
@@ -281,7 +309,8 @@ the walk to end the blocks of the candidate before it, so its first walk
 group follows after the walk's latency. The H.264 walk takes one block at a
 time in any case. A walk error that meets blocks of an earlier candidate in
 the H.265 walk holds the request stream until those blocks have issued their
-groups.
+groups. A port error that aborts the walk holds it until the pending blocks
+of its own candidate are checked.
 
 Verification
 ------------
@@ -298,7 +327,10 @@ error, misaligned setups and saves, and decisions with the tables or the
 base invalid. In an H.265 setup, one phase opens each candidate with a block
 while a block of the candidate before it is still in the walk, fails that
 block with each walk error or with missing records, and ends blocks on the
-significance flags of an empty sub-block 0. It checks that commands are issued only once every earlier
+significance flags of an empty sub-block 0. The candidate error phase
+follows blocks that fail in the walk with a context range error, extra
+records, a closure and a block with missing records, and an H.264 block that
+fails its coefficient check with a field error. It checks that commands are issued only once every earlier
 result was taken, that no group of a decision is costed before every
 earlier committing decision is done, and that no group or mark is lost or
 duplicated.

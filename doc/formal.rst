@@ -1,8 +1,8 @@
 Formal verification
 ===================
 
-Six units are proved with SymbiYosys, each in its own folder under
-``formal/``. A folder holds the SymbiYosys job, a harness module that
+Six units of the CABAC block and four of ``slp_rdo`` are proved with
+SymbiYosys, each job in its own folder under ``formal/``. A folder holds the SymbiYosys job, a harness module that
 instantiates the unit and states its properties, and a bind file that states
 the same properties as concurrent assertions for simulation. The harness
 drives every input of the unit freely. Inputs are constrained only by the
@@ -32,7 +32,8 @@ at the ports locate it. Because the choice is free, the proof holds for each of
 them. Every harness starts in reset and leaves ``rst_ni`` free afterwards, so
 resets in mid-traffic are part of every proof.
 
-The proofs are unbounded. Four jobs use k-induction, for which the harness
+The proofs of the CABAC block are unbounded, and those of ``slp_rdo`` are
+bounded (see below). Four jobs use k-induction, for which the harness
 adds auxiliary invariants that relate the unit's internal state to the
 harness's counters and copies (queue pointers and counts, the position of the
 watched item, the watched entry of a memory). They are proved like every
@@ -50,8 +51,8 @@ so that no assertion holds only because its condition never occurs.
 Results
 -------
 
-Times are for one task at a time on one machine. All tasks together take
-about four minutes.
+Times are for one task at a time on one machine. The tasks of the CABAC block
+together take about four minutes.
 
 .. list-table::
    :header-rows: 1
@@ -88,6 +89,22 @@ about four minutes.
      - k-induction, depth 8, yices
      - proved in 12 s (decoder) and 3 s (encoder), 2 covers each reached
        by step 4
+   * - ``rdo`` (``roles``, ``core_cover``)
+     - ``slp_rdo_cost``, ``slp_rdo_store`` and ``slp_rdo_pick`` (mark queue
+       and result queue of two), free cost rows, store reads cut
+     - bounded, depth 22, abc bmc3
+     - no failure up to step 22 in 230 s, 8 covers reached by step 17
+       in 400 s
+   * - ``rdo`` (``reads``)
+     - the same three units, contexts 0 and 1
+     - bounded, depth 18, abc bmc3
+     - no failure up to step 18 in 269 s
+   * - ``rdo`` (``port``, ``port_cover``)
+     - ``slp_rdo_port`` with a queue of two and two walk blocks, abstract
+       walk
+     - bounded, depth 12, abc bmc3
+     - no failure up to step 12 in 86 s, 5 covers reached by step 9 in
+       9 s
 
 FIFO
 ----
@@ -252,6 +269,101 @@ The concurrent form is the assertion ``one_write_per_context`` in
 ``slp_arith_ctx_dec`` and ``slp_arith_enc`` itself, which every simulation of
 the engines checks, so the job has no bind file.
 
+Rate-distortion engine
+----------------------
+
+The ``rdo`` job has two harnesses. ``rdo_core_props`` instantiates the cost
+engine, the store and the pick unit and drives them from a small model of the
+request port, which follows the port's contract: it claims the overlay that
+the store offers at a candidate begin, tags every group with it, sends the
+candidate's end mark no later than the cycle its last group is taken, and
+holds the first group of a decision while a committing decision has not had
+its ``dec_done_o``. A candidate begin may claim while the last group of the
+one before is still owed, and the next candidate's first group may follow
+that last group in the next cycle. A model of the memory unit answers setups
+and saves, writes base beats only while a setup is pending, and starts a
+command only once every earlier result has been taken. The cost rows are
+replaced by ``cost_rows_free.sv``, which offers one free row for every state
+in every cycle, so costs, successors and the comparisons in the pick unit
+are all free.
+
+The harness keeps a count of the candidates that hold each overlay (claimed
+and not yet compared), a count of the regular groups of each overlay whose
+write has not yet reached the store, and the watched context's state in the
+base and in each overlay as the writes, clears and merges leave it. The
+results are numbered in request order, and one result number is watched.
+The properties are these:
+
+* an overlay is held by at most one role, where the roles are the
+  candidates not yet compared and the best candidate of the open decision,
+  and a clear never hits an overlay that is held or that has a write in
+  flight;
+* a claim never takes an overlay with a write in flight, and every write
+  goes to an overlay held by a candidate not yet compared, so a write never
+  reaches another candidate's overlay (RD1);
+* a group in the row stage of the cost engine sees, for the watched context,
+  the state of its own overlay if the candidate wrote it, including a write
+  of the same cycle, and the base otherwise (RD1);
+* a merge never meets a group being taken or in any stage of the cost
+  engine;
+* a result is sent only while one is owed, and the watched result has the
+  kind, tag and candidate index of the request that owes it.
+
+The ``roles`` task cuts the store's read data free, so the store's state
+arrays leave the proof and the first four properties other than the read
+property are checked to depth 22. The ``reads`` task keeps the whole store
+and checks the read property to depth 18. To keep it within the time limit,
+its groups use contexts 0 and 1 only, so the other 510 entries of the store
+drop out. Every entry is built from the same generate body, so the
+result carries over to any pair of contexts. The base keeps its value through
+reset, so the harness starts from whatever the store's base holds. The
+``core_cover`` task shows that every overlay can be claimed at once, that an
+overlay is claimed again after a clear while a best candidate is held, that
+a group takes a forwarded state within its candidate, that a candidate's
+first group follows the last group of the candidate before on the same
+context in another overlay, that a merge copies a written state, and that a
+committed decision result and a held result behind a save are sent.
+
+``rdo_port_props`` instantiates ``slp_rdo_port`` alone, with a queue of two
+entries and two walk blocks. Both walks are one abstract walk that issues
+groups, ends blocks and reports errors only while it holds a block, holds a
+group until it is taken, and drops its blocks on ``walk_abort_o``. The store
+offers any overlay that no candidate holds, the pick unit answers
+``dec_done_i`` only for a decision end it has taken, and ``rsp_taken_i``
+comes only for a result that has left the port. The harness computes the
+results that the interface specification owes for the items on the request
+stream. Because the port closes an open candidate or decision before it takes
+the item that closes it, and a held item stays on the stream, the closes are
+counted from the item's first cycle and its own result from its take. The
+properties are these:
+
+* every end mark (candidate or decision) and every setup or save command
+  leaves only while a result is owed, and never two in one cycle;
+* the watched end has the kind of the request that owes it, and a
+  candidate's end mark carries that candidate's index and a decision's its
+  tag (RD3).
+
+The port task leaves out bypass, terminate and unit items, which take the
+same paths as a regular bin, and holds the item data above bit 17 at zero.
+The ``port_cover`` task shows a fourth result, a candidate result with index
+1, a command after two other results, a setup closing an open candidate and
+a candidate end outside a decision.
+
+The proofs are bounded because neither harness carries the invariants that
+k-induction would need, and the abc PDR engine did not converge on the
+``roles`` task within ten minutes. The depths were chosen so that each task
+ends within ``FORMAL_TIME_LIMIT`` on a shared machine, and the times above
+were taken with other jobs running. The cover task reaches a fourth
+candidate claiming an overlay that the pick unit cleared at step 16, and two
+candidates in different overlays meeting in the cost engine's stages at step
+8, within the depths of ``roles`` and ``reads``. Step 13 of the port task
+alone takes about five minutes, so its depth of 12 covers request streams of
+up to ten items after reset, enough for a fourth result to leave the port
+(step 9 of the cover task).
+
+With the overlay compare taken out of the cost engine's row-stage forwarding
+(the fault of RD1), the ``reads`` task fails at step 8.
+
 Simulation
 ----------
 
@@ -284,6 +396,18 @@ there.
    * - ``formal/axi/slp_axi_props_bind.sv``
      - ``slp_axi``
      - top-level tests of both variants
+   * - ``formal/rdo/slp_rdo_props_bind.sv``
+     - ``slp_rdo``
+     - top-level tests of ``slp_rdo`` under ``make coverage``
+
+The ``slp_rdo`` checker keeps the base and all three overlays in full, checks
+every read of the row stage, and recomputes the results owed from the request
+stream with the rule for closes of the port harness. It reaches the pick
+unit's compare stage and the cost engine's row stage through the instance
+names in its bind statement. The contracts that the core harness assumes of
+the port are assertions there: an end mark no later than its candidate's last
+group, groups only on an overlay that a candidate holds, and base writes only
+while the cost engine is empty.
 
 The top-level tests compile the bind files after the testbench files, in the
 simulator and in Verilator. The encoder does not contain ``slp_port_dec``, so

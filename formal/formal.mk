@@ -11,7 +11,8 @@ FORMAL_TASKS := \
 	nbr/prove nbr/cover \
 	ctx/prove ctx/cover \
 	axi/prove axi/cover \
-	arith_wr/dec arith_wr/enc arith_wr/dec_cover arith_wr/enc_cover
+	arith_wr/dec arith_wr/enc arith_wr/dec_cover arith_wr/enc_cover \
+	rdo/roles rdo/reads rdo/core_cover rdo/port rdo/port_cover
 
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/,$(addsuffix .res,$(FORMAL_TASKS)))
 

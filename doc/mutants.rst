@@ -304,3 +304,197 @@ draw``::
 
 Again fourteen control rows and fifteen data rows stood, so it drew one
 control line.
+
+Rate-distortion engine
+----------------------
+
+``slp_rdo`` has thirty rows of its own, M33 to M64, drawn from ``rtl/rdo``
+with the unit list of the script set to ``rdo``. The package holds only types
+and constants, and the top level ``slp_rdo`` is exercised only by the
+top-level tests, so neither is drawn. The other files belong to these unit
+tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Files
+     - Unit test
+   * - ``slp_rdo_cost``, ``slp_rdo_cost_rows``, ``slp_rdo_store``
+     - ``unit-rdo_cost``
+   * - ``slp_rdo_port``, ``slp_rdo_port_queue``
+     - ``unit-rdo_port``
+   * - ``slp_rdo_pick``
+     - ``unit-rdo_pick``
+   * - ``slp_rdo_mem``, ``slp_rdo_mem_wr``, ``slp_rdo_mem_age``
+     - ``unit-rdo_mem``
+   * - ``slp_rdo_regs``
+     - ``unit-rdo_regs``
+
+The thirty rows were drawn once every unit and its unit test had landed and
+passed, from the committed tree, with the seed text ``slp_rdo mutants, first
+draw``::
+
+   dv/mutants/draw.py "slp_rdo mutants, first draw" 30 dv/mutants/mutants.tsv rdo
+
+With a unit list the script counts only the standing rows of those units, so
+it drew fifteen control and fifteen data rows. The table was committed before
+any of them ran. The lines of M50 (``slp_rdo_mem_age``) and M54
+(``slp_rdo_mem``) were rewritten in the memory unit before the first run, so
+both rows left the table, and M63 and M64 were drawn in their place with the
+seed text ``slp_rdo mutants, second draw``. Both removed rows were data rows,
+so both new ones are data rows.
+
+Every unit's share is in ``MUTANT_UNITS`` of the Makefile (``rdo_cost``,
+``rdo_port``, ``rdo_pick``, ``rdo_mem`` and ``rdo_regs``), because each unit
+test passed before the draw.
+
+The first run left three survivors:
+
+* M43 made ``slp_rdo_port`` report a stall cause only in cycles where the
+  group stream had neither valid nor ready, so a cycle held by the cost
+  engine had no cause. The request port's unit test now checks that every
+  cycle without a group has exactly one cause.
+* M36 made the port abort and re-arm the walk whenever a setup, save or
+  decision begin closed an open candidate, even with no record due. When the
+  candidate before it had ended cleanly and the walk was still issuing its
+  block, that block was cut short. The unit test now closes a candidate with
+  a setup right behind a 32x32 block of the candidate before it, with the
+  group stream held back, and the earlier candidate's groups and result must
+  stay complete.
+* M60 runs the copy loop of ``slp_rdo_mem_wr`` once past the beat. The extra
+  pass reads a state beyond the beat and writes bits beyond the data word,
+  which elaboration drops, so the netlist is unchanged. Its eqy proof in
+  ``dv/mutants/equiv/M60`` matches every net by name and passes in about a
+  minute.
+
+``make mutants`` on the slp_rdo share then gives the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - File
+     - Kind
+     - Result
+   * - M33
+     - ``slp_rdo_mem_wr``
+     - control
+     - killed by ``unit-rdo_mem``
+   * - M34
+     - ``slp_rdo_port``
+     - control
+     - killed by ``unit-rdo_port``
+   * - M35
+     - ``slp_rdo_port``
+     - control
+     - killed by ``unit-rdo_port``
+   * - M36
+     - ``slp_rdo_port``
+     - control
+     - killed by ``unit-rdo_port`` (new check)
+   * - M37
+     - ``slp_rdo_pick``
+     - control
+     - killed by ``unit-rdo_pick``
+   * - M38
+     - ``slp_rdo_port_queue``
+     - control
+     - killed by ``unit-rdo_port``
+   * - M39
+     - ``slp_rdo_port``
+     - control
+     - killed by ``unit-rdo_port``
+   * - M40
+     - ``slp_rdo_port``
+     - control
+     - killed by ``unit-rdo_port``
+   * - M41
+     - ``slp_rdo_store``
+     - control
+     - killed by ``unit-rdo_cost``
+   * - M42
+     - ``slp_rdo_pick``
+     - control
+     - killed by ``unit-rdo_pick``
+   * - M43
+     - ``slp_rdo_port``
+     - control
+     - killed by ``unit-rdo_port`` (new check)
+   * - M44
+     - ``slp_rdo_port``
+     - control
+     - killed by ``unit-rdo_port``
+   * - M45
+     - ``slp_rdo_regs``
+     - control
+     - killed by ``unit-rdo_regs``
+   * - M46
+     - ``slp_rdo_mem``
+     - control
+     - killed by ``unit-rdo_mem``
+   * - M47
+     - ``slp_rdo_port``
+     - control
+     - killed by ``unit-rdo_port``
+   * - M48
+     - ``slp_rdo_mem``
+     - data
+     - killed by ``unit-rdo_mem``
+   * - M49
+     - ``slp_rdo_store``
+     - data
+     - killed by ``unit-rdo_cost``
+   * - M51
+     - ``slp_rdo_port``
+     - data
+     - killed by ``unit-rdo_port``
+   * - M52
+     - ``slp_rdo_cost_rows``
+     - data
+     - killed by ``unit-rdo_cost``
+   * - M53
+     - ``slp_rdo_cost``
+     - data
+     - killed by ``unit-rdo_cost``
+   * - M55
+     - ``slp_rdo_port_queue``
+     - data
+     - killed by ``unit-rdo_port``
+   * - M56
+     - ``slp_rdo_mem``
+     - data
+     - killed by ``unit-rdo_mem``
+   * - M57
+     - ``slp_rdo_port``
+     - data
+     - killed by ``unit-rdo_port``
+   * - M58
+     - ``slp_rdo_port``
+     - data
+     - killed by ``unit-rdo_port``
+   * - M59
+     - ``slp_rdo_port_queue``
+     - data
+     - killed by ``unit-rdo_port``
+   * - M60
+     - ``slp_rdo_mem_wr``
+     - data
+     - proved equivalent
+   * - M61
+     - ``slp_rdo_port_queue``
+     - data
+     - killed by ``unit-rdo_port``
+   * - M62
+     - ``slp_rdo_port``
+     - data
+     - killed by ``unit-rdo_port``
+   * - M63
+     - ``slp_rdo_port_queue``
+     - data
+     - killed by ``unit-rdo_port``
+   * - M64
+     - ``slp_rdo_port``
+     - data
+     - killed by ``unit-rdo_port``
+
+No slp_rdo row is waived.

@@ -381,6 +381,112 @@ latest run is in ``report.txt``.
      - saturation of the 32-bit running-cycle count
      - needs 2^32 cycles of one job, out of reach in simulation
 
+Rate-distortion engine
+----------------------
+
+``make coverage`` also builds the ``slp_rdo`` testbench (``tb_rdo``) with the
+file list, include folders and test files of ``dv/rdo.mk``, and runs every
+test of ``RDO_TESTS`` on ``RDO_SEED`` from random register values, with
+``RDO_ARGS_<test>`` as in the simulator. The build adds two files:
+``formal/rdo/slp_rdo_props_bind.sv``, the concurrent form of the ``rdo``
+proofs, and ``dv/coverage/slp_rdo_cov.sv``, a probe bound into ``slp_rdo``
+whose covergroups hold the cover points of the test plan. The cross-block
+test ``rdo_cross`` has its own top level (``tb_rdo_cross``) and is built
+apart with the property file only, so that its build holds no covergroup
+that its single test cannot reach. The unit tests ``dv/unit/rdo_*`` are
+units like the others and are built and run by the unit rules. The results
+are ``top-rdo/<test>``, ``top-rdo_cross/rdo_cross`` and
+``unit-rdo_<unit>/tb_rdo_<unit>`` below ``$(BUILD)/coverage``. ``rtl/rdo`` is
+reported as unit ``rdo``, and the walks that ``slp_rdo`` instantiates count
+towards ``avc`` and ``hevc`` together with the CABAC runs.
+
+The probe follows the framing of the request stream as the interface
+specification gives it and samples these covergroups.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point of the test plan
+     - Bins
+   * - framing states and every transition between them by every item that
+       can cause it, and every item op inside and outside decisions and
+       candidates
+     - ``cg_rdo_framing``: the framing state (idle, decision, candidate)
+       crossed with the op of every item taken, ops 12 to 15 as one bin
+       (39 bins)
+   * - every status code of a setup, save, candidate and decision result
+     - ``cg_rdo_setup_status``, ``cg_rdo_save_status``,
+       ``cg_rdo_candidate_status`` and ``cg_rdo_decision_status``, one bin
+       for each status that the specification gives the result kind
+       (6, 5, 10 and 6 bins)
+   * - all three overlays claimed, and a candidate begin that waits for an
+       overlay
+     - ``cg_rdo_events``: ``all_overlays_claimed``,
+       ``candidate_waits_for_overlay`` (the port's own wait, whatever the
+       stall cause it reports)
+   * - a committed merge, and a commit withheld by an error
+     - ``committed_merge``, ``commit_withheld`` (a committing decision
+       compared with a status other than ``RdoOk``)
+   * - a save and then a setup on one address
+     - ``save_then_setup_same_address`` (a setup from a saved set at the
+       address of the last save)
+   * - result backpressure with the result queue full
+     - ``results_held_queue_full`` (the pick unit's result queue full while
+       a result is held)
+   * - a bus timeout on a read and on a write
+     - ``bus_timeout_read``, ``bus_timeout_write`` (the memory unit's read
+       and write timers expire)
+   * - the 257th candidate begin of a decision
+     - ``candidate_257``
+
+The tests print a ``cover:`` line of their own, whose format the report
+checks. No exclusion applies to ``rtl/rdo``.
+
+Measured on commit 539610c with ``RDO_SEED=1``, over the 27 top-level tests
+of ``tb_rdo`` and the five ``rdo`` unit testbenches, all passing. The
+cross-block run and the CABAC runs were not part of this measurement.
+
+.. list-table:: Line and branch coverage of ``rtl/rdo``
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Line points
+     - Lines
+     - Branch points
+     - Branches
+   * - 289/301
+     - 96.0 %
+     - 449/452
+     - 99.3 %
+
+All 91 bins of the probe are reached, and so are the nine cover properties
+of ``slp_rdo_cost`` and ``slp_rdo_pick``. The points left are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Point
+     - What it is
+   * - ``slp_rdo_cost``, ``default`` of the group kind case
+     - a raw group, which the port never sends (``no_raw_group``)
+   * - ``slp_rdo_mem``, ``default`` of the front state case
+     - the case lists every state of its enum and the register is reset
+   * - ``slp_rdo_mem``, two ``hang_now`` arms
+     - a bus hang that starts while the front is between the steps that
+       test it
+   * - ``slp_rdo_port``, the return arms of ``walk_status``
+     - never counted by Verilator 5.052 (see Points), reached by
+       ``rdo_err_record``
+   * - ``slp_rdo_port``, walk configuration and walk abort arms
+     - lines of the port changed while the measurement ran, so these could
+       not be told apart in the report
+
+The report also flags the CABAC cover points and modules as missing in a run
+limited to ``slp_rdo``, so that run alone does not pass. The full ``make
+coverage`` runs both.
+
 Not run
 -------
 

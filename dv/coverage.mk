@@ -30,6 +30,13 @@ COV_RESULTS := \
 	  $(foreach v,$(VARIANTS),$(addprefix $(COV_BUILD)/top-$(v)/,$(addsuffix .res,$(TB_TESTS_$(v)))))) \
 	$(foreach u,$(COV_UNITS),$(COV_BUILD)/unit-$(u)/tb_$(u).res)
 
+# slp_rdo: its testbench with the property and cover probes bound in, and the cross-block
+# test, whose top level carries the property probe only
+COV_RDO_TESTS := $(filter-out rdo_cross,$(RDO_TESTS))
+COV_RDO_BINDS := formal/rdo/slp_rdo_props_bind.sv dv/coverage/slp_rdo_cov.sv
+COV_RESULTS += $(addprefix $(COV_BUILD)/top-rdo/,$(addsuffix .res,$(COV_RDO_TESTS))) \
+	$(if $(filter rdo_cross,$(RDO_TESTS)),$(COV_BUILD)/top-rdo_cross/rdo_cross.res)
+
 .PHONY: coverage coverage-clean
 
 coverage: $(COV_RESULTS)
@@ -87,6 +94,33 @@ $(COV_BUILD)/unit-$(1)/tb_$(1).res: $(COV_BUILD)/unit-$(1)/vtb
 	$$(call cov_unit_result,$(COV_BUILD)/unit-$(1)/vtb +verilator+rand+reset+0 \
 	  $$(COV_DATA_FLAG) +seed=$$(TB_SEED))
 endef
+
+$(COV_BUILD)/top-rdo/vtb: $(RDO_DEPS) $(COV_RDO_BINDS) $(COV_RTL_DEPS)
+	@mkdir -p $(dir $@)
+	$(COV_VERILATOR) $(COV_VL_FLAGS) -f $(RTL_F_rdo) $(RDO_INCS) $(RDO_FILES) $(COV_RDO_BINDS) \
+	  --top-module tb_rdo -Mdir $(dir $@) -o vtb -j $(JOBS) > $(dir $@)build.log 2>&1 \
+	  || { tail -30 $(dir $@)build.log; rm -f $@; }
+	@touch $(dir $@)build.log
+
+$(COV_BUILD)/top-rdo/%.res: $(COV_BUILD)/top-rdo/vtb
+	@rm -f $(@:.res=.dat)
+	$(call tb_result,$(COV_BUILD)/top-rdo/vtb +verilator+rand+reset+$(COV_RAND_RESET) \
+	  +verilator+seed+$(RDO_SEED) $(COV_DATA_FLAG) +TEST=$* +SEED=$(RDO_SEED) $(RDO_ARGS_$*), \
+	  Verilator coverage rdo)
+
+$(COV_BUILD)/top-rdo_cross/vtb: $(RDO_CROSS_DEPS) $(RDO_BUILD)/cross.f formal/rdo/slp_rdo_props_bind.sv \
+	$(COV_RTL_DEPS)
+	@mkdir -p $(dir $@)
+	$(COV_VERILATOR) $(COV_VL_FLAGS) -f $(RDO_BUILD)/cross.f $(RDO_INCS) $(RDO_CROSS_FILES) \
+	  formal/rdo/slp_rdo_props_bind.sv --top-module tb_rdo_cross -Mdir $(dir $@) -o vtb -j $(JOBS) \
+	  > $(dir $@)build.log 2>&1 || { tail -30 $(dir $@)build.log; rm -f $@; }
+	@touch $(dir $@)build.log
+
+$(COV_BUILD)/top-rdo_cross/rdo_cross.res: $(COV_BUILD)/top-rdo_cross/vtb
+	@rm -f $(@:.res=.dat)
+	$(call tb_result,$(COV_BUILD)/top-rdo_cross/vtb +verilator+rand+reset+$(COV_RAND_RESET) \
+	  +verilator+seed+$(RDO_SEED) $(COV_DATA_FLAG) +TEST=rdo_cross +SEED=$(RDO_SEED), \
+	  Verilator coverage rdo cross)
 
 $(foreach v,$(VARIANTS),$(eval $(call cov_top_rules,$(v))))
 $(foreach u,$(COV_UNITS),$(eval $(call cov_unit_rules,$(u))))

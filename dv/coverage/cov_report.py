@@ -15,6 +15,9 @@ UNREACHABLE_CODES = {"ErrLastPos"}
 COVER_ACCESS = re.compile(
     r"^cover: reads outstanding (\d+), writes outstanding (\d+), "
     r"interleaved read beats (\d+), error responses (\d+) read (\d+) write$")
+COVER_RDO = re.compile(
+    r"^cover: reads outstanding (\d+), writes outstanding (\d+), saved-set reads (\d+), "
+    r"error responses (\d+) read (\d+) write$")
 COVER_RESPONSES = re.compile(
     r"^cover: responses ok (\d+) aborted (\d+) ended (\d+), double context writes (\d+), "
     r"on one context (\d+), completion codes((?: [0-9a-fA-F]{2}:\d+)*)$")
@@ -239,6 +242,15 @@ def error_codes(package, check):
     return codes
 
 
+def check_rdo_lines(log, check):
+    if not os.path.isfile(log):
+        return
+    with open(log, encoding="utf-8", errors="replace") as handle:
+        for number, line in enumerate(handle.read().splitlines(), start=1):
+            if line.startswith("cover:") and not COVER_RDO.match(line):
+                check.fail(f"{log}:{number}: unparsed cover line")
+
+
 def cover_points(runs, codes, check):
     variants = {}
     for result, _ in runs:
@@ -246,6 +258,10 @@ def cover_points(runs, codes, check):
         if not folder.startswith("top-"):
             continue
         variant = folder[len("top-"):]
+        if variant.startswith("rdo"):
+            # slp_rdo's test plan points are covergroup bins; its log line must still parse
+            check_rdo_lines(result[:-len(".res")] + ".log", check)
+            continue
         seen = variants.setdefault(variant, {
             "reads": 0, "writes": 0, "interleaved": 0, "read errors": 0, "write errors": 0,
             "ok": 0, "aborted": 0, "ended": 0, "double writes": 0, "same writes": 0,

@@ -31,7 +31,8 @@ COV_RESULTS := \
 	$(foreach u,$(COV_UNITS),$(COV_BUILD)/unit-$(u)/tb_$(u).res)
 
 # slp_rdo: its testbench with the property and cover probes bound in, and the cross-block
-# test, whose top level carries the property probe only
+# test, whose top level carries the property probe only; a probe that the test lists
+# already name is compiled once
 COV_RDO_TESTS := $(filter-out rdo_cross,$(RDO_TESTS))
 COV_RDO_BINDS := formal/rdo/slp_rdo_props_bind.sv dv/coverage/slp_rdo_cov.sv
 COV_RESULTS += $(addprefix $(COV_BUILD)/top-rdo/,$(addsuffix .res,$(COV_RDO_TESTS))) \
@@ -97,7 +98,8 @@ endef
 
 $(COV_BUILD)/top-rdo/vtb: $(RDO_DEPS) $(COV_RDO_BINDS) $(COV_RTL_DEPS)
 	@mkdir -p $(dir $@)
-	$(COV_VERILATOR) $(COV_VL_FLAGS) -f $(RTL_F_rdo) $(RDO_INCS) $(RDO_FILES) $(COV_RDO_BINDS) \
+	$(COV_VERILATOR) $(COV_VL_FLAGS) -f $(RTL_F_rdo) $(RDO_INCS) $(RDO_FILES) \
+	  $(filter-out $(RDO_FILES),$(COV_RDO_BINDS)) \
 	  --top-module tb_rdo -Mdir $(dir $@) -o vtb -j $(JOBS) > $(dir $@)build.log 2>&1 \
 	  || { tail -30 $(dir $@)build.log; rm -f $@; }
 	@touch $(dir $@)build.log
@@ -112,7 +114,7 @@ $(COV_BUILD)/top-rdo_cross/vtb: $(RDO_CROSS_DEPS) $(RDO_BUILD)/cross.f formal/rd
 	$(COV_RTL_DEPS)
 	@mkdir -p $(dir $@)
 	$(COV_VERILATOR) $(COV_VL_FLAGS) -f $(RDO_BUILD)/cross.f $(RDO_INCS) $(RDO_CROSS_FILES) \
-	  formal/rdo/slp_rdo_props_bind.sv --top-module tb_rdo_cross -Mdir $(dir $@) -o vtb -j $(JOBS) \
+	  $(filter-out $(RDO_CROSS_FILES),formal/rdo/slp_rdo_props_bind.sv) --top-module tb_rdo_cross -Mdir $(dir $@) -o vtb -j $(JOBS) \
 	  > $(dir $@)build.log 2>&1 || { tail -30 $(dir $@)build.log; rm -f $@; }
 	@touch $(dir $@)build.log
 

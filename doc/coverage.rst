@@ -443,9 +443,9 @@ specification gives it and samples these covergroups.
 The tests print a ``cover:`` line of their own, whose format the report
 checks. No exclusion applies to ``rtl/rdo``.
 
-Measured on commit 539610c with ``RDO_SEED=1``, over the 27 top-level tests
-of ``tb_rdo`` and the five ``rdo`` unit testbenches, all passing. The
-cross-block run and the CABAC runs were not part of this measurement.
+Measured on the tree of commit 3ce8c86 with ``RDO_SEED=1``, over the 32
+top-level tests of ``tb_rdo``, the cross-block test and the five ``rdo`` unit
+testbenches, all passing. The CABAC runs were not part of this measurement.
 
 .. list-table:: Line and branch coverage of ``rtl/rdo``
    :header-rows: 1
@@ -455,10 +455,10 @@ cross-block run and the CABAC runs were not part of this measurement.
      - Lines
      - Branch points
      - Branches
-   * - 289/301
-     - 96.0 %
-     - 449/452
-     - 99.3 %
+   * - 237/244
+     - 97.1 %
+     - 365/366
+     - 99.7 %
 
 All 91 bins of the probe are reached, and so are the nine cover properties
 of ``slp_rdo_cost`` and ``slp_rdo_pick``. The points left are these.
@@ -473,15 +473,13 @@ of ``slp_rdo_cost`` and ``slp_rdo_pick``. The points left are these.
      - a raw group, which the port never sends (``no_raw_group``)
    * - ``slp_rdo_mem``, ``default`` of the front state case
      - the case lists every state of its enum and the register is reset
-   * - ``slp_rdo_mem``, two ``hang_now`` arms
-     - a bus hang that starts while the front is between the steps that
-       test it
-   * - ``slp_rdo_port``, the return arms of ``walk_status``
+   * - ``slp_rdo_mem``, the two ``hang_now`` arms of ``FrontWait``
+     - a setup that waits for the write responses of an earlier save when
+       that save's write times out, a case that ``rdo_err_bus_timeout``
+       could reach with a setup queued behind its save
+   * - ``slp_rdo_port``, the four return arms of ``walk_status``
      - never counted by Verilator 5.052 (see Points), reached by
        ``rdo_err_record``
-   * - ``slp_rdo_port``, walk configuration and walk abort arms
-     - lines of the port changed while the measurement ran, so these could
-       not be told apart in the report
 
 The report also flags the CABAC cover points and modules as missing in a run
 limited to ``slp_rdo``, so that run alone does not pass. The full ``make

@@ -2,7 +2,7 @@ Mutants
 =======
 
 The mutant table ``dv/mutants/mutants.tsv`` holds thirty one-line faults in
-the RTL. Each row gives the file and line, the kind (control or data), the
+the RTL of the CABAC block and thirty in that of ``slp_rdo``. Each row gives the file and line, the kind (control or data), the
 old text, the new text and the unit test that must catch the fault. The lines
 are drawn by ``dv/mutants/draw.py``, which shuffles the candidate lines with
 ``shuf`` (its random source is a SHA-256 chain of a seed text) and takes the
@@ -19,8 +19,9 @@ and new text stay exactly as drawn.
 Units
 -----
 
-Lines are drawn from the folders ``job``, ``err``, ``bits``, ``arith``,
-``ctx``, ``avc``, ``hevc``, ``nbr`` and ``common`` of ``rtl/``. The unit test
+Lines of the CABAC block are drawn from the folders ``job``, ``err``,
+``bits``, ``arith``, ``ctx``, ``avc``, ``hevc``, ``nbr`` and ``common`` of
+``rtl/``, the script's default. The unit test
 that owns a file is chosen by its name.
 
 .. list-table::

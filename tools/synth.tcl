@@ -1,6 +1,6 @@
 # synthesis of one shipped build or one unit at the slow corner
-# argv: top file_list sdc out_dir ?keep_modules? ?checks? ?mode?
-lassign $argv top file_list sdc out_dir keep_modules checks mode
+# argv: top file_list sdc out_dir ?keep_modules? ?checks? ?mode? ?unit_modules?
+lassign $argv top file_list sdc out_dir keep_modules checks mode unit_modules
 set platform_dir $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform_dir/lib/NLDM
 set vt RVT
@@ -40,9 +40,17 @@ set_reset_inputs rst_ni
 # and no netlist is written.
 if {$mode eq "units"} {
   set_keep_hierarchy -all -across
-} elseif {$keep_modules ne ""} {
+} else {
   # small combinational units stay modules so that the timing report can name them
-  set_keep_hierarchy -in_place {*}$keep_modules
+  if {$keep_modules ne ""} {
+    set_keep_hierarchy -in_place {*}$keep_modules
+  }
+  # The units of a whole build keep the ports of their text and nothing passes their
+  # borders, so that the routed netlist can be proved unit by unit. -in_place drops
+  # inputs that a build never reads, such as nbr_i of the encoder's H.264 walk.
+  if {$unit_modules ne ""} {
+    set_keep_hierarchy -ports {*}$unit_modules
+  }
 }
 
 set sources {}
@@ -61,9 +69,20 @@ close $fh
 
 set include_args {}
 foreach dir $incdirs { lappend include_args -include $dir }
-read_rtl -top $top {*}$include_args $sources
+set param_args {}
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach param $::env(SYNTH_PARAMS) { lappend param_args -parameter $param }
+}
+read_rtl -top $top {*}$param_args {*}$include_args $sources
 read_sdc $sdc
 file mkdir $out_dir
+
+# Mode hints writes only the inner stages, which guide the proof of a unit of a whole
+# build against its RTL; the stages of the whole build are one flat module.
+if {$mode eq "hints"} {
+  synthesize -effort 2 -stages $out_dir/stages
+  exit 0
+}
 
 if {$mode eq "units"} {
   synthesize -effort 2

@@ -91,31 +91,79 @@ pnr-equiv-%:
 	  echo $$? > $(abspath $(BUILD)/pnr/$*/equiv.status)
 	@$(call pnr_verdict,$(BUILD)/pnr/$*,pnr $*)
 
-# a whole build laid out and timed at both corners, for the paths between units,
-# and its routed netlist proved equal to the RTL in one piece
+# A whole build keeps its units as modules through synthesis and layout, so that the
+# routed netlist is proved unit by unit and its glue with the units as boxes. It is
+# laid out and timed at both corners, for the paths between units.
+BUILD_UNITS_dec := $(PNR_UNITS_common) $(PNR_UNITS_dec)
+BUILD_UNITS_enc := $(PNR_UNITS_common) $(PNR_UNITS_enc)
+BUILD_PARAMS_slp_job_dec := Encoder=0
+BUILD_PARAMS_slp_job_enc := Encoder=1
+
 pnr-build-%:
 	rm -rf $(BUILD)/pnr/build_$*
 	@mkdir -p $(BUILD)/pnr/build_$*/synth
 	@date +%s > $(BUILD)/pnr/build_$*/start
-	SYNTH_THREADS=$(PNR_CORES) $(SYNTH_CMD) $(TOP_$*) $(RTL_F_$*) $(SYN_SDC) $(BUILD)/pnr/build_$*/synth \
-	  "$(SYN_KEEP_$*)" $(SYN_CHECKS) > $(BUILD)/pnr/build_$*/synth/synth.log 2>&1 \
+	SYN_UNITS_KEPT=1 SYNTH_THREADS=$(PNR_CORES) $(SYNTH_CMD) $(TOP_$*) $(RTL_F_$*) $(SYN_SDC) \
+	  $(BUILD)/pnr/build_$*/synth "$(SYN_KEEP_$*)" $(SYN_CHECKS) "" "$(BUILD_UNITS_$*)" \
+	  > $(BUILD)/pnr/build_$*/synth/synth.log 2>&1 \
 	  || { tail -30 $(BUILD)/pnr/build_$*/synth/synth.log; echo "FAIL pnr-build $*: synthesis"; exit 1; }
 	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk WORK_HOME=$(abspath $(BUILD)/pnr/build_$*/flow) \
-	  DESIGN_NAME=$(TOP_$*) PNR_NETLIST=$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v) finish \
-	  > $(BUILD)/pnr/build_$*/layout.log 2>&1 \
+	  DESIGN_NAME=$(TOP_$*) PNR_NETLIST=$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v) \
+	  $(PNR_HIER_ARGS) finish > $(BUILD)/pnr/build_$*/layout.log 2>&1 \
 	  || { tail -30 $(BUILD)/pnr/build_$*/layout.log; echo "FAIL pnr-build $*: layout"; exit 1; }
-	$(call PNR_SCRIPT,$(CURDIR)/pnr/signoff.tcl) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+	SYN_UNITS_KEPT=1 $(call PNR_SCRIPT,$(CURDIR)/pnr/signoff.tcl) DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
 	  WORK_HOME=$(abspath $(BUILD)/pnr/build_$*/flow) DESIGN_NAME=$(TOP_$*) \
-	  PNR_NETLIST=$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v) \
+	  PNR_NETLIST=$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v) $(PNR_HIER_ARGS) \
 	  SIGNOFF_DIR=$(abspath $(BUILD)/pnr/build_$*/signoff) > $(BUILD)/pnr/build_$*/signoff.log 2>&1; \
 	  echo $$? > $(BUILD)/pnr/build_$*/signoff.status
 	@cat $(BUILD)/pnr/build_$*/signoff/signoff.rpt
 	@$(MAKE) --no-print-directory pnr-build-equiv-$*
 
+# The routed netlist of a whole build is proved through its hierarchy. The module of each
+# unit in the synthesized netlist is proved against the unit's RTL, with the stages of a
+# synthesis of the unit alone as hints, and the same module of the routed netlist against
+# the synthesized one. The encoder's slp_job had no answer after 38 minutes without the
+# hints and was proved in 4 with them. The units are proved side by side, each on
+# PNR_CORES threads. The top and slp_core are proved against their RTL with the units as
+# boxes. The build passes only if every one of these proofs passes.
+BUILD_PROOFS = $(foreach unit,$(BUILD_UNITS_$(1)),$(unit)/rtl $(unit)/layout) glue
+
+# the netlist $(1) without the modules of units $(2), which stay instances of boxes
+define strip_units
+awk -v units="$(2)" 'BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) box[list[i]] = 1 } \
+  /^module / { name = $$2; sub(/\(.*/, "", name); skip = (name in box) } \
+  !skip { print } /^endmodule/ { skip = 0 }' $(1)
+endef
+
+# one proof of folder $(1), run by command $(2); its exit status goes beside its log
+define build_proof
+( $(2) ); echo $$? > $(1)/status; echo "proof $(1): exit $$(cat $(1)/status)"
+endef
+
 pnr-build-equiv-%:
 	@test -f $(BUILD)/pnr/build_$*/signoff.status || { echo "FAIL pnr-build $*: no layout, run make pnr-build-$*"; exit 1; }
-	@$(call EQUIV_RUN,$(abspath $(BUILD)/pnr/build_$*/equiv),$(TOP_$*),$(abspath $(BUILD)/pnr/build_$*/synth/ref/$(TOP_$*).ref.v),$(abspath $(BUILD)/pnr/build_$*/flow/results/asap7/$(TOP_$*)/base/6_final.v),$(abspath $(BUILD)/pnr/build_$*/synth/stages),$(EQUIV_BUILD_BUDGET)); \
-	  echo $$? > $(abspath $(BUILD)/pnr/build_$*/equiv.status)
+	@rm -rf $(BUILD)/pnr/build_$*/equiv $(BUILD)/pnr/build_$*/refs $(BUILD)/pnr/build_$*/hints
+	@mkdir -p $(BUILD)/pnr/build_$*/equiv $(BUILD)/pnr/build_$*/refs
+	@$(foreach unit,$(BUILD_UNITS_$*),$(call REF_RUN,$(unit),$(BUILD_PARAMS_$(unit)_$*),,$(RTL_F_$*),$(abspath $(BUILD)/pnr/build_$*/refs/$(unit).ref.v)) \
+	  || { echo "FAIL pnr-build $*: reference of $(unit)"; exit 1; };)
+	@$(call REF_RUN,$(TOP_$*),,$(BUILD_UNITS_$*),$(RTL_F_$*),$(abspath $(BUILD)/pnr/build_$*/refs/glue.ref.v)) \
+	  || { echo "FAIL pnr-build $*: reference of the glue"; exit 1; }
+	@$(call strip_units,$(BUILD)/pnr/build_$*/flow/results/asap7/$(TOP_$*)/base/6_final.v,$(BUILD_UNITS_$*)) \
+	  > $(BUILD)/pnr/build_$*/refs/glue.v
+	@$(foreach unit,$(BUILD_UNITS_$*),\
+	  { SYNTH_PARAMS="$(BUILD_PARAMS_$(unit)_$*)" SYNTH_THREADS=$(PNR_CORES) $(SYNTH_CMD) $(unit) $(RTL_F_$*) \
+	    $(SYN_SDC) $(BUILD)/pnr/build_$*/hints/$(unit) "$(SYN_KEEP_$(unit))" "" hints \
+	    > $(BUILD)/pnr/build_$*/refs/$(unit).hints.log 2>&1; \
+	  $(call build_proof,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/rtl),$(call EQUIV_RUN,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/rtl),$(unit),$(abspath $(BUILD)/pnr/build_$*/refs/$(unit).ref.v),$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v),$(abspath $(BUILD)/pnr/build_$*/hints/$(unit)/stages),$(EQUIV_BUDGET))); \
+	  $(call build_proof,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/layout),$(call EQUIV_GATES_RUN,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/layout),$(unit),$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v),$(abspath $(BUILD)/pnr/build_$*/flow/results/asap7/$(TOP_$*)/base/6_final.v),$(EQUIV_BUDGET))); } &) \
+	  wait
+	@$(call build_proof,$(abspath $(BUILD)/pnr/build_$*/equiv/glue),$(call EQUIV_RUN,$(abspath $(BUILD)/pnr/build_$*/equiv/glue),$(TOP_$*),$(abspath $(BUILD)/pnr/build_$*/refs/glue.ref.v),$(abspath $(BUILD)/pnr/build_$*/refs/glue.v),,$(EQUIV_BUILD_BUDGET),$(EQUIV_GLUE_LINE)))
+	@failed=0; for proof in $(call BUILD_PROOFS,$*); do \
+	  status=$$(cat $(BUILD)/pnr/build_$*/equiv/$$proof/status 2>/dev/null || echo missing); \
+	  verdict=$$(grep -h "Verdict" $(BUILD)/pnr/build_$*/equiv/$$proof/run.log 2>/dev/null | tail -1); \
+	  echo "proof $$proof: exit $$status: $${verdict:-no verdict in the log}"; \
+	  test "$$status" = 0 || failed=1; \
+	done > $(BUILD)/pnr/build_$*/equiv/run.log; echo $$failed > $(BUILD)/pnr/build_$*/equiv.status
 	@$(call pnr_verdict,$(BUILD)/pnr/build_$*,pnr-build $*)
 
 # The synthesized netlist of each build runs the smoke test and a random job mix of

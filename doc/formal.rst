@@ -93,18 +93,18 @@ together take about four minutes.
      - ``slp_rdo_cost``, ``slp_rdo_store`` and ``slp_rdo_pick`` (mark queue
        and result queue of two), free cost rows, store reads cut
      - bounded, depth 22, abc bmc3
-     - no failure up to step 22 in 230 s, 8 covers reached by step 17
-       in 400 s
+     - no failure up to step 22 in 311 s, 8 covers reached by step 17
+       in 506 s
    * - ``rdo`` (``reads``)
      - the same three units, contexts 0 and 1
      - bounded, depth 18, abc bmc3
-     - no failure up to step 18 in 269 s
+     - no failure up to step 18 in 340 s
    * - ``rdo`` (``port``, ``port_cover``)
      - ``slp_rdo_port`` with a queue of two and two walk blocks, abstract
        walk
      - bounded, depth 12, abc bmc3
-     - no failure up to step 12 in 86 s, 5 covers reached by step 9 in
-       9 s
+     - no failure up to step 12 in 106 s, 5 covers reached by step 9 in
+       11 s
 
 FIFO
 ----
@@ -352,8 +352,9 @@ a candidate end outside a decision.
 The proofs are bounded because neither harness carries the invariants that
 k-induction would need, and the abc PDR engine did not converge on the
 ``roles`` task within ten minutes. The depths were chosen so that each task
-ends within ``FORMAL_TIME_LIMIT`` on a shared machine, and the times above
-were taken with other jobs running. The cover task reaches a fourth
+ends within ``FORMAL_TIME_LIMIT`` on a shared machine. The ``rdo`` times above
+were taken two tasks at a time with other jobs running. ``core_cover`` comes
+closest to the limit, and bitwuzla was no faster on it than yices. The cover task reaches a fourth
 candidate claiming an overlay that the pick unit cleared at step 16, and two
 candidates in different overlays meeting in the cost engine's stages at step
 8, within the depths of ``roles`` and ``reads``. Step 13 of the port task

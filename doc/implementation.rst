@@ -603,3 +603,265 @@ Not run or not passed
   the probes of the testbench (``SLP_GATES``).
 * DRC and LVS of the GDS by KLayout were not run. The DRC figure is that of the
   router.
+
+slp_rdo
+-------
+
+``slp_rdo`` is built with the same constraints (``syn/slp_cabac.sdc``) and
+layout settings (``pnr/config.mk``) as the CABAC builds, unchanged. Its
+targets are in ``syn/rdo.mk``: ``make synth-rdo``, ``make pnr-rdo`` and
+``make gate-sim-rdo``, which ``make synth``, ``make pnr`` and ``make
+gate-sim`` also run. The figures below were measured on commit e636f37. The
+layouts of ``slp_rdo_store``, ``slp_rdo_cost``, ``slp_rdo_mem`` and
+``slp_rdo_pick`` ran on eae6141, whose RTL differs from e636f37 only in
+``slp_rdo_port``.
+
+Synthesis of the block
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-rdo`` synthesizes the whole block from ``rtl/slp_rdo.f`` into
+``$(BUILD)/synth/rdo``. The block holds no macro. The base set and the three
+overlays of ``slp_rdo_store`` are registers, and so is the 512-byte write
+buffer of ``slp_rdo_mem`` (4,096 bits, the most that the macro check allows
+in flops).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``slp_rdo``
+     - Target
+   * - cells
+     - 171,804
+     -
+   * - registers
+     - 35,482
+     -
+   * - cell area
+     - 25,200.0 um2
+     -
+   * - worst slack, ideal clocks (``wns.rpt``)
+     - +146.6 ps
+     - 0 ps or more
+   * - total negative slack, ideal clocks (``tns.rpt``)
+     - 0 ps
+     - 0 ps
+   * - slack by the layout estimate
+     - +9 ps
+     - forecast only
+   * - macros
+     - none
+     - none
+
+With ideal clocks the latest path runs in the H.265 walk, from the fill
+count of its emit buffer (``u_hevc.u_emit.buffer_count_q``) into the buffer.
+The worst slack into each unit is +146.6 ps in ``u_hevc``, +170.0 ps in
+``u_port``, +258.0 ps in ``u_pick``, +279.1 ps in ``u_mem``, +552.0 ps in
+``u_cost``, +604.7 ps in ``u_store``, +661.5 ps in ``u_regs`` and +719.3 ps in
+``u_avc``. By the layout estimate the latest path is the cost engine's row select
+(``u_cost.cost_group_q`` to ``u_cost.cost_row_q``), whose select nets drive up
+to 228 loads each. The block also has a path from a port to a port, from
+``req_i`` to ``prdata_o`` (+313.4 ps with ideal clocks).
+
+The second pass of ``make synth-rdo`` counts cells by instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Registers
+     - Area
+   * - ``u_store``
+     - 88,913
+     - 15,889
+     - 12,693.0 um2
+   * - ``u_cost``
+     - 36,602
+     - 9,000
+     - 5,327.4 um2
+   * - ``u_hevc``
+     - 15,308
+     - 2,408
+     - 2,067.7 um2
+   * - ``u_mem``
+     - 14,944
+     - 4,387
+     - 2,616.3 um2
+   * - ``u_pick``
+     - 6,493
+     - 2,029
+     - 1,121.2 um2
+   * - ``u_port``
+     - 3,391
+     - 866
+     - 544.9 um2
+   * - ``u_avc``
+     - 2,639
+     - 546
+     - 405.4 um2
+   * - ``u_regs``
+     - 1,242
+     - 355
+     - 214.6 um2
+   * - ``u_rst_sync`` and top level
+     - 2,272
+     - 2
+     - 209.6 um2
+   * - total
+     - 171,804
+     - 35,482
+     - 25,200.0 um2
+
+Layout by unit
+~~~~~~~~~~~~~~
+
+The block is past 40,000 cells, so it is laid out unit by unit. ``make
+pnr-rdo`` runs ``make pnr-<unit>`` for the six units of ``slp_rdo`` and for
+both walks with the parameters that the block gives them:
+``slp_hevc_enc`` with ``DrainOnHalt`` and ``BlockGroups`` set
+(``pnr-slp_hevc_enc_rdo``) and ``slp_avc_enc`` with ``NbrFromUnit`` set
+(``pnr-slp_avc_enc_rdo``). The encoder build instantiates both walks with
+their defaults, so its own unit layouts do not stand for these. Each unit is
+synthesized alone, laid out, timed at both corners and proved equal to its
+RTL as a CABAC unit is, and its results are in ``$(BUILD)/pnr/<unit>``.
+
+Every unit routed every signal net with no violation in the router's DRC
+report and met setup and hold at both corners. Every unit but
+``slp_rdo_port`` was proved equal to its RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Cells (synthesis)
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Equivalence
+   * - ``slp_rdo_store``
+     - 90,277
+     - +416.3 ps
+     - +792.6 ps
+     - +65.3 ps
+     - +19.8 ps
+     - proved
+   * - ``slp_rdo_cost``
+     - 36,914
+     - +784.8 ps
+     - +971.7 ps
+     - +56.8 ps
+     - +14.9 ps
+     - proved
+   * - ``slp_rdo_mem``
+     - 16,742
+     - +663.5 ps
+     - +1,368.2 ps
+     - +40.0 ps
+     - +14.4 ps
+     - proved
+   * - ``slp_rdo_pick``
+     - 7,316
+     - +811.0 ps
+     - +975.5 ps
+     - +43.5 ps
+     - +9.6 ps
+     - proved
+   * - ``slp_rdo_port``
+     - 4,256
+     - +525.2 ps
+     - +848.3 ps
+     - +31.7 ps
+     - +15.0 ps
+     - no answer
+   * - ``slp_rdo_regs``
+     - 1,511
+     - +645.0 ps
+     - +901.8 ps
+     - +29.0 ps
+     - +22.7 ps
+     - proved
+   * - ``slp_hevc_enc_rdo``
+     - 15,698
+     - +748.4 ps
+     - +948.8 ps
+     - +47.6 ps
+     - +11.3 ps
+     - proved
+   * - ``slp_avc_enc_rdo``
+     - 3,064
+     - +770.9 ps
+     - +971.1 ps
+     - +21.1 ps
+     - +18.1 ps
+     - proved
+
+Total setup and hold slack is 0 ps at both corners in every layout. The
+worst setup path of ``slp_rdo_store`` at WC is the base read, which returns
+a beat in the cycle of its index (``base_rd_index_i`` to ``base_rd_o``).
+With ``PNR_CORES=3``, ``slp_rdo_store`` took 16 minutes from synthesis to the
+end of its proof, ``slp_rdo_port`` 25 minutes (most of it the proof), and
+every other unit less than four minutes.
+
+The proof of ``slp_rdo_port`` ended after 23 minutes without an answer (exit
+2). The check found no relation between the registers of the two netlists and
+named bits that the reference leaves unknown as the likely cause. The
+reference has such bits where the port and its queue index their arrays of
+three candidates with a two-bit overlay number (``cand_status_q`` in
+``slp_rdo_port``, and ``cand_distortion_i``, ``cand_index_i`` and
+``cand_status_i`` in ``slp_rdo_port_queue``), which synthesis flags as reads
+that can pass the end of the array. Run by hand with every unknown bit of the
+reference free to take any value, the same check proved the two netlists
+equal in seconds, so the routed netlist differs from the RTL at most where
+the RTL gives an unknown. That setting is weaker than the one of ``make pnr``
+and is not part of it, so ``make pnr-rdo`` fails on this unit. Reads that
+stay inside the arrays would remove those bits.
+
+Gate-level simulation of the block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-sim-rdo`` synthesizes the block and runs two tests of the
+top-level list on ``$(BUILD)/synth/rdo/slp_rdo.v`` with the PDK's cell
+models, without timing, so every register starts unknown. Both passed, and
+the assertion ``control_outputs_known`` held in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Results checked against the model
+     - Result
+   * - ``rdo_smoke``
+     - 12 (2 setups, 2 saves, 6 candidates, 2 decisions)
+     - pass
+   * - ``rdo_random``
+     - 241 (11 setups, 2 saves, 168 candidates, 60 decisions)
+     - pass
+
+``SLP_GATES`` is defined for these runs. It adds ``control_outputs_known`` to
+``tb_rdo``: from the second clock of the power-on reset on, none of
+``pready_o``, ``axi_arvalid_o``, ``axi_awvalid_o``, ``axi_wvalid_o``,
+``axi_rready_o``, ``axi_bready_o``, ``req_ready_o``, ``rsp_valid_o`` and
+``irq_o`` may be unknown. It also leaves out the only probe of the testbench
+into the RTL hierarchy, the port's stall cause that ``rdo_perf`` counts,
+because a netlist does not have it.
+
+Not run or not passed in slp_rdo
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The routed netlist of ``slp_rdo_port`` is not proved equal to its RTL, so
+  ``make pnr-rdo`` fails. Its layout meets every other check.
+* The block is not laid out whole. The paths between its units are timed
+  after routing only against the port delays of the constraints, 30 % of the
+  cycle on each side, and with ideal clocks in the synthesis of the whole
+  block. That includes the path from ``req_i`` to ``prdata_o``, which no
+  layout times in one piece.
+* The top level of ``slp_rdo`` (the reset synchronizer, the request gating,
+  the busy flag and the result counters, about 2,300 cells) is covered by no
+  layout and no proof, and no netlist of the whole block is proved equal to
+  its RTL.
+* The netlist runs only ``rdo_smoke`` and ``rdo_random``, on the netlist of
+  synthesis, not on routed netlists.
+* DRC and LVS of the GDS by KLayout were not run. The DRC figure is that of
+  the router.

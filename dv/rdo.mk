@@ -20,6 +20,9 @@ RDO_FILES = \
 	dv/rdo/slp_rdo_tb_env.sv \
 	dv/rdo/tb_rdo.sv \
 	$(RDO_TEST_FILES)
+
+# the concurrent forms of the formal properties, bound into every run
+RDO_FILES += formal/rdo/slp_rdo_props_bind.sv
 RDO_INCS := +incdir+rtl/include +incdir+dv/model +incdir+dv/tb +incdir+dv/rdo
 RDO_DEPS = $(RDO_FILES) $(wildcard dv/model/*.svh dv/rdo/*.svh) $(wildcard rtl/*/*.sv) $(RTL_F_rdo)
 

@@ -10,6 +10,7 @@ RDO_CROSS_FILES := dv/model/slp_model_pkg.sv dv/tb/slp_tb_pkg.sv dv/rdo/slp_rdo_
 	dv/tb/slp_tb_axi_mem.sv dv/tb/slp_tb_apb_host.sv dv/tb/slp_tb_syn_driver.sv \
 	dv/rdo/slp_rdo_tb_req.sv dv/rdo/slp_rdo_tb_rsp.sv dv/rdo/tests/slp_rdo_test_cross.sv \
 	dv/rdo/tb_rdo_cross.sv
+RDO_CROSS_FILES += formal/rdo/slp_rdo_props_bind.sv
 RDO_CROSS_DEPS := $(RDO_CROSS_FILES) $(wildcard dv/model/*.svh) $(wildcard rtl/*/*.sv) \
 	$(RTL_F_rdo) $(RTL_F_enc)
 

@@ -33,6 +33,8 @@ package slp_rdo_pkg;
   // overlays
   localparam int unsigned NumOverlays = 3;
   localparam int unsigned OverlayW = 2;
+  // tables indexed by an overlay number hold every code the number can take
+  localparam int unsigned OverlaySlots = 2 ** OverlayW;
 
   typedef enum logic [3:0] {
     ItemSetup = 4'd0,

@@ -105,9 +105,9 @@ module slp_rdo_port
   logic [RecordsW-1:0] records_left_q;
 
   // candidates by overlay
-  slp_rdo_err_e [NumOverlays-1:0] cand_status_q;
-  logic [NumOverlays-1:0][DistW-1:0] cand_distortion_q;
-  logic [NumOverlays-1:0][CandIdxW-1:0] cand_index_q;
+  slp_rdo_err_e [OverlaySlots-1:0] cand_status_q;
+  logic [OverlaySlots-1:0][DistW-1:0] cand_distortion_q;
+  logic [OverlaySlots-1:0][CandIdxW-1:0] cand_index_q;
 
   // walk
   logic [WalkCountW-1:0] walk_blocks_q;

@@ -120,12 +120,15 @@ pnr-build-%:
 	@$(MAKE) --no-print-directory pnr-build-equiv-$*
 
 # The routed netlist of a whole build is proved through its hierarchy. The module of each
-# unit in the synthesized netlist is proved against the unit's RTL, with the stages of a
-# synthesis of the unit alone as hints, and the same module of the routed netlist against
-# the synthesized one. The encoder's slp_job had no answer after 38 minutes without the
-# hints and was proved in 4 with them. The units are proved side by side, each on
-# PNR_CORES threads. The top and slp_core are proved against their RTL with the units as
-# boxes. The build passes only if every one of these proofs passes.
+# unit in the synthesized netlist is proved against the unit's RTL, and the same module
+# of the routed netlist against the synthesized one. The first proof takes the stages of
+# a synthesis of the unit alone as hints, and without an answer within EQUIV_HINT_BUDGET
+# it runs again without them: the encoder's slp_job had no answer after 38 minutes
+# without hints and was proved in 139 s with them, and the decoder's had none after 24
+# minutes with hints and was proved in 5 without. The units are proved side by side, each
+# on PNR_CORES threads. The top and slp_core are proved against their RTL with the units
+# as boxes. The build passes only if every one of these proofs passes.
+EQUIV_HINT_BUDGET ?= 600
 BUILD_PROOFS = $(foreach unit,$(BUILD_UNITS_$(1)),$(unit)/rtl $(unit)/layout) glue
 
 # the netlist $(1) without the modules of units $(2), which stay instances of boxes
@@ -154,7 +157,8 @@ pnr-build-equiv-%:
 	  { SYNTH_PARAMS="$(BUILD_PARAMS_$(unit)_$*)" SYNTH_THREADS=$(PNR_CORES) $(SYNTH_CMD) $(unit) $(RTL_F_$*) \
 	    $(SYN_SDC) $(BUILD)/pnr/build_$*/hints/$(unit) "$(SYN_KEEP_$(unit))" "" hints \
 	    > $(BUILD)/pnr/build_$*/refs/$(unit).hints.log 2>&1; \
-	  $(call build_proof,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/rtl),$(call EQUIV_RUN,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/rtl),$(unit),$(abspath $(BUILD)/pnr/build_$*/refs/$(unit).ref.v),$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v),$(abspath $(BUILD)/pnr/build_$*/hints/$(unit)/stages),$(EQUIV_BUDGET))); \
+	  $(call build_proof,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/rtl),$(call EQUIV_RUN,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/rtl),$(unit),$(abspath $(BUILD)/pnr/build_$*/refs/$(unit).ref.v),$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v),$(abspath $(BUILD)/pnr/build_$*/hints/$(unit)/stages),$(EQUIV_HINT_BUDGET)) \
+	    || $(call EQUIV_RUN,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/rtl),$(unit),$(abspath $(BUILD)/pnr/build_$*/refs/$(unit).ref.v),$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v),,$(EQUIV_BUDGET))); \
 	  $(call build_proof,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/layout),$(call EQUIV_GATES_RUN,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/layout),$(unit),$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v),$(abspath $(BUILD)/pnr/build_$*/flow/results/asap7/$(TOP_$*)/base/6_final.v),$(EQUIV_BUDGET))); } &) \
 	  wait
 	@$(call build_proof,$(abspath $(BUILD)/pnr/build_$*/equiv/glue),$(call EQUIV_RUN,$(abspath $(BUILD)/pnr/build_$*/equiv/glue),$(TOP_$*),$(abspath $(BUILD)/pnr/build_$*/refs/glue.ref.v),$(abspath $(BUILD)/pnr/build_$*/refs/glue.v),,$(EQUIV_BUILD_BUDGET),$(EQUIV_GLUE_LINE)))

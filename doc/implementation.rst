@@ -148,9 +148,18 @@ synthesized, laid out by the stock OpenROAD-flow-scripts with
 timing failed, so that every layout ends with an answer to both, and ``make
 pnr-build-equiv-<variant>`` and ``make pnr-equiv-<unit>`` repeat the proof
 alone on the last layout. The whole builds time the paths between units after
-routing, and their proof covers the logic outside the units. The units give
-the timing of each unit against the port delays of the constraints, and a
-proof that stays small where a change touches only one unit.
+routing, and their proof covers every unit in place and the logic outside the
+units. The units laid out alone give the timing of each unit against the port
+delays of the constraints, and a proof that stays small where a change touches
+only one unit.
+
+A whole build keeps its units as modules through synthesis and layout.
+Synthesis keeps each unit of the table below with the ports of its text and
+moves no logic over its borders, and the layout is linked with the hierarchy
+and gives no module new ports, so buffers, ties, clock tree cells and repaired
+logic stay on one side of each port. The routed netlist therefore holds one
+module per unit, which is proved alone, and a top that holds ``slp_core``'s
+glue, the reset synchronizers and the wiring.
 
 The layouts are independent of one another. ``make -j4 pnr PNR_CORES=2``
 runs four at a time with two threads each, and the builds, which take longest,
@@ -241,16 +250,50 @@ corner and the named paths of ``syn/checks.tcl`` at WC beside it, and
    * - equivalence of the routed netlist with its RTL
      - proved; no answer within the budget fails
 
-The routed netlist is compared with the reference that synthesis wrote from
-the same RTL, with the synthesis stages as hints. Registers are matched by
-function, not by name, because synthesis merges and removes registers of the
-RTL. Both designs start with ``rst_ni`` low for four cycles, so the proof
-covers the design after reset. Values before reset are left to the
-gate-level simulation. The routed netlist of a whole build is given to the
-same check in one piece, with its own budget (``EQUIV_BUILD_BUDGET``, one
-hour), so a build passes only when its netlist is proved. No answer within the
-budget is written to ``summary.txt`` with the reason that the check gives, and
-the build fails.
+The routed netlist of a unit laid out alone is compared with the reference
+that synthesis wrote from the same RTL, with the synthesis stages as hints.
+Registers are matched by function, not by name, because synthesis merges and
+removes registers of the RTL. Both designs start with ``rst_ni`` low for four
+cycles, so the proof covers the design after reset. Values before reset are
+left to the gate-level simulation.
+
+The routed netlist of a whole build is proved through its hierarchy
+(``make pnr-build-equiv-<variant>``). Each unit is proved in two steps: the
+RTL of the unit, with the parameters that the build gives it, against the
+unit's module in the synthesized netlist, and that module against the same
+module of the routed netlist. The first step takes as hints the inner stages
+of a synthesis of the unit alone, because those of the whole build are one
+flat module, and runs again without them if it has no answer within
+``EQUIV_HINT_BUDGET`` (600 s). The routed ``slp_job`` of the encoder, proved
+in one step against its RTL, had no answer after ten minutes, and the first
+step without hints none after 38 minutes. With hints the two steps took 139 s
+and 15 s. The decoder's ``slp_job`` is the other way round: no answer after
+24 minutes with hints, proved in 5 minutes without. The top, with the
+modules of the units taken out, is compared with the RTL of the top in which
+the units are black boxes, so that the glue is proved and the units are
+compared at their pins. The nine units
+are proved side by side. Each proof has its own budget (``EQUIV_BUDGET`` for a
+unit, ``EQUIV_BUILD_BUDGET`` for the glue, one hour each). The build passes
+only if all nineteen pass. A proof that is missing, refused or without an
+answer fails it, and ``summary.txt`` gives the exit status and the verdict
+line of each.
+
+The glue proof does not look for pulses on clock and reset pins that the RTL
+lacks, and the unit proofs do. The check would need a register of the same
+polarity as the RTL's behind each reset synchronizer. The only register of
+the ASAP7 library with a clear pin stores the complement of its data, so the
+last stage of either synchronizer never has such a partner, and the check
+stops at once. This, and not the chain of the two synchronizers or a register
+that synthesis merges, is what ended the encoder's flat proof of release 1.0.
+Synthesis keeps all four synchronizer stages as they are written. A wrapper
+with one synchronizer on the pin and eight registers behind it stops in the
+same way, the same netlist with that stage swapped by hand for a register
+without clear and with a true output passes, and a rule that checks the reset
+nets by their form refuses the engine synchronizer, because the soft reset
+clears it on the clock. No change of ``slp_rst_sync`` or ``slp_core`` with the
+same behaviour can give that register another polarity, so the RTL stays as
+it is. The clear pins of the units' registers are driven from the units'
+reset ports, and their proofs keep the check.
 
 Gate-level simulation
 ---------------------
@@ -283,6 +326,13 @@ commits change documents and scripts that report or prove, never the RTL, the
 constraints or the layout settings. ``make pnr`` ran as ``make -k -j4 pnr
 PNR_CORES=4`` beside other work on an eight-core machine and took 62 minutes
 for both builds and all fourteen units.
+
+The whole builds were laid out and proved again later, with their units kept
+as modules, on the RTL of 449b5e0, whose H.264 walk can take its neighbor
+flags from the unit. ``make pnr-build-enc PNR_CORES=3`` and ``make
+pnr-build-dec PNR_CORES=3`` ran one after the other beside other work on the
+same machine. The rows of the two builds in the layout table, and the proofs
+below it, are from these runs. The units laid out alone were not run again.
 
 Synthesis of the builds (``make synth``):
 
@@ -428,19 +478,19 @@ in the router's DRC report, and met setup and hold at both corners
      - Hold BC
      - Equivalence
    * - ``slp_cabac_dec``
-     - 190,446
-     - +320.7 ps
-     - +756.3 ps
-     - +44.7 ps
-     - +9.4 ps
+     - 201,599
+     - +149.7 ps
+     - +660.5 ps
+     - +45.6 ps
+     - +10.2 ps
      - see below
    * - ``slp_cabac_enc``
-     - 143,228
-     - +367.3 ps
-     - +779.4 ps
-     - +38.8 ps
-     - +7.6 ps
-     - see below
+     - 148,762
+     - +360.1 ps
+     - +775.4 ps
+     - +41.1 ps
+     - +9.2 ps
+     - proved unit by unit, see below
    * - ``slp_job``
      - 60,140
      - +210.8 ps
@@ -540,22 +590,77 @@ in the router's DRC report, and met setup and hold at both corners
      - +12.9 ps
      - proved
 
-Total setup and hold slack is 0 ps at both corners in every layout. The worst
-setup path at WC of each whole build is a reset recovery check, from the
-engine reset synchronizer (``u_core.u_eng_rst.sync_q[1]``) to
-``u_hevc.u_res.state_q[499]`` in the decoder and from the pin reset
-synchronizer (``u_core.u_pin_rst.sync_q[1]``) to a pointer of the slice write
-buffer in the encoder. The whole ``slp_hevc_enc`` is proved in one piece, in about
-a minute, because its record reader counts the set bits of the header's map
-over byte counts that it registers first.
+Total setup and hold slack is 0 ps at both corners in every layout. The cells
+of a whole build are those of its synthesis with the units kept as modules,
+5.9 % (decoder) and 3.9 % (encoder) more than the flat netlists of release
+1.0 in the table above. After layout the decoder holds 232,786 cells and the
+encoder 164,694, without fill and tap cells. The worst setup path at WC of each whole build runs
+from ``paddr_i`` through the register read of ``slp_job`` to ``prdata_o``,
+from input port to output port, so it has only the 40 % of the cycle that the
+two port delays leave. The worst hold path at BC ends at a register of the
+H.265 record reader in the decoder (``u_hevc/u_rec.beat_hdr_q[47]``) and at a
+write pin of a read buffer's register file in the encoder. In the flat layouts
+of release 1.0 the worst setup path was a reset recovery check. The whole
+``slp_hevc_enc`` is proved in one piece, in about a minute, because its record
+reader counts the set bits of the header's map over byte counts that it
+registers first.
 
-The proofs of the routed whole builds (``make pnr-build-equiv-dec``, ``make
-pnr-build-equiv-enc``, with ``EQUIV_BUILD_BUDGET=2700``) ended without an
-answer, so ``make pnr`` fails on them. The decoder's ran out of its budget.
-The encoder's stopped at its end with a control hazard: the engine reset
-synchronizer's register ``u_core.u_eng_rst.sync_q[1]`` of the routed netlist
-has no partner of its own in the reference. An earlier run of both proofs
-with a one-hour budget, on the RTL of 0b60126, ended the same way, and
+The routed netlist of the encoder is proved equal to its RTL through the
+hierarchy (``make pnr-build-equiv-enc``): all nineteen proofs passed, for each
+of the nine units the RTL against the unit's module in the synthesized netlist
+and that module against the same module after layout, and the glue against
+the RTL of the top with the units as boxes. They took 9 minutes side by side.
+The longest was that of the RTL against the synthesized ``slp_ctx`` (455 s).
+Every routed module was proved against its synthesized one in under a minute,
+and the glue in about a second. The glue proof runs without the check of
+pulses on clock and reset pins, for the reason given under Layout.
+
+The decoder's layout meets every check, and every one of its nineteen proofs
+has passed, but no single run of ``make pnr-build-equiv-dec`` has yet ended
+with all of them. The target ran three times on the same layout. Without
+hints, the RTL steps of ``slp_job`` (6 minutes) and ``slp_hevc_dec`` passed,
+and that of ``slp_arith_dec`` had no answer after 26 minutes. With hints only,
+``slp_arith_dec`` and ``slp_hevc_dec`` passed, and ``slp_job`` had no answer
+after 24 minutes. The last run, which falls back to a proof without hints
+after 600 s, was still running the RTL steps of these three units when this
+was written. Every other unit passed both steps in every run. The glue proof,
+which the first two runs did not reach, passed by hand with the job of the
+target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Decoder
+     - Encoder
+   * - RTL against the synthesized module, nine units
+     - 9 proved, over two runs
+     - 9 proved
+   * - synthesized against the routed module, nine units
+     - 9 proved
+     - 9 proved
+   * - glue: top and ``slp_core`` with the units as boxes
+     - proved by hand, 9 boxes compared at their pins
+     - proved, 9 boxes compared at their pins
+
+Three settings of the layout were needed before the routed modules could be
+proved, and each showed up as a refused or failed proof of the encoder. With
+the hierarchy linked but nothing else kept, the steps gave every unit new
+ports, for shared inverters, ties and clock tree nets. With the module ports
+kept, the floorplan still removed the logic behind unit outputs that the
+build never reads, such as bits of ``tbl_beat_o`` of ``slp_job``, and left
+those outputs undriven. With that logic kept as well, the flow's repair of tie
+fanout moved ties into the modules of their loads and left outputs driven by
+a tie undriven, and the routed ``slp_ctx`` of that run differed from its RTL
+at ``snap_beat_o[0]``: a chain of inverters had been put on the net before the
+inverter that drives that output, and the inverter took its input from the
+first of the chain, so the output was inverted. The run with the ties left as
+synthesis placed them is the one above, and its proofs found no such fault.
+
+The flat proofs of release 1.0 ended without an answer. The decoder's ran out
+of its budget, and the encoder's stopped on the control hazard of the
+engine reset synchronizer explained under Layout. An earlier run of both
+proofs with a one-hour budget, on the RTL of 0b60126, ended the same way, and
 yosys-abc's ``dsec`` on AIGER files of that routed encoder gave no answer
 within an hour.
 
@@ -591,10 +696,16 @@ in every run.
 Not run or not passed
 ---------------------
 
-* The routed whole builds are not proved equal to their RTL, because both
-  proofs ended without an answer, so ``make pnr`` fails. The glue of
-  ``slp_core`` and the two tops and the wiring between the units are covered
-  by no proof. Every unit is proved.
+* The glue proof of each whole build does not look for pulses on clock and
+  reset pins that the RTL lacks, because no register of the ASAP7 library
+  with a clear pin can meet that check (see Layout). The unit proofs make it.
+* ``make pnr-build-equiv-dec`` has not passed in one run. Every proof of the
+  decoder passed in one of its runs, or by hand with the job of the target,
+  but no single run has yet ended with all nineteen (see Layout under
+  Results). The RTL step of ``slp_job`` needs the proof without hints and
+  that of ``slp_arith_dec`` the proof with hints.
+* The units laid out alone were not laid out or proved again on the RTL of
+  449b5e0. Their rows are those of release 1.0.
 * The ideal-clock slack of synthesis is negative in the decoder (-120.4 ps,
   total -3,944.4 ps, ``make synth``). It is a forecast. The routed whole
   decoder meets setup at WC by 320.7 ps, and the path group of the failing

@@ -725,7 +725,9 @@ targets are in ``syn/rdo.mk``: ``make synth-rdo``, ``make pnr-rdo`` and
 gate-sim`` also run. The figures below were measured on commit e636f37. The
 layouts of ``slp_rdo_store``, ``slp_rdo_cost``, ``slp_rdo_mem`` and
 ``slp_rdo_pick`` ran on eae6141, whose RTL differs from e636f37 only in
-``slp_rdo_port``.
+``slp_rdo_port``. The layout of ``slp_rdo_port`` was run again on 26987b4,
+which sizes the port's candidate tables to every overlay number and is the
+last change of the block's RTL.
 
 Synthesis of the block
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -838,8 +840,8 @@ synthesized alone, laid out, timed at both corners and proved equal to its
 RTL as a CABAC unit is, and its results are in ``$(BUILD)/pnr/<unit>``.
 
 Every unit routed every signal net with no violation in the router's DRC
-report and met setup and hold at both corners. Every unit but
-``slp_rdo_port`` was proved equal to its RTL.
+report, met setup and hold at both corners, and was proved equal to its
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -880,12 +882,12 @@ report and met setup and hold at both corners. Every unit but
      - +9.6 ps
      - proved
    * - ``slp_rdo_port``
-     - 4,256
-     - +525.2 ps
-     - +848.3 ps
-     - +31.7 ps
-     - +15.0 ps
-     - no answer
+     - 4,404
+     - +569.8 ps
+     - +869.5 ps
+     - +33.8 ps
+     - +15.2 ps
+     - proved
    * - ``slp_rdo_regs``
      - 1,511
      - +645.0 ps
@@ -912,22 +914,15 @@ Total setup and hold slack is 0 ps at both corners in every layout. The
 worst setup path of ``slp_rdo_store`` at WC is the base read, which returns
 a beat in the cycle of its index (``base_rd_index_i`` to ``base_rd_o``).
 With ``PNR_CORES=3``, ``slp_rdo_store`` took 16 minutes from synthesis to the
-end of its proof, ``slp_rdo_port`` 25 minutes (most of it the proof), and
-every other unit less than four minutes.
+end of its proof, ``slp_rdo_port`` 3 minutes, and every other unit less than
+four minutes.
 
-The proof of ``slp_rdo_port`` ended after 23 minutes without an answer (exit
-2). The check found no relation between the registers of the two netlists and
-named bits that the reference leaves unknown as the likely cause. The
-reference has such bits where the port and its queue index their arrays of
-three candidates with a two-bit overlay number (``cand_status_q`` in
-``slp_rdo_port``, and ``cand_distortion_i``, ``cand_index_i`` and
-``cand_status_i`` in ``slp_rdo_port_queue``), which synthesis flags as reads
-that can pass the end of the array. Run by hand with every unknown bit of the
-reference free to take any value, the same check proved the two netlists
-equal in seconds, so the routed netlist differs from the RTL at most where
-the RTL gives an unknown. That setting is weaker than the one of ``make pnr``
-and is not part of it, so ``make pnr-rdo`` fails on this unit. Reads that
-stay inside the arrays would remove those bits.
+On e636f37 the proof of ``slp_rdo_port`` ended after 23 minutes without an
+answer (exit 2). Its reference had bits that the RTL leaves unknown, where
+the port and its queue indexed tables of three candidates with a two-bit
+overlay number. Commit 26987b4 gives those tables four entries, one for
+every overlay number, and on it ``make pnr-slp_rdo_port`` routes clean and
+is proved equal to its RTL with the settings of ``make pnr``.
 
 Gate-level simulation of the block
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -961,8 +956,6 @@ because a netlist does not have it.
 Not run or not passed in slp_rdo
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The routed netlist of ``slp_rdo_port`` is not proved equal to its RTL, so
-  ``make pnr-rdo`` fails. Its layout meets every other check.
 * The block is not laid out whole. The paths between its units are timed
   after routing only against the port delays of the constraints, 30 % of the
   cycle on each side, and with ideal clocks in the synthesis of the whole

@@ -678,8 +678,9 @@ of unit items).
        block was lost and its candidate reported a rate too low.
      - high
      - A walk takes a block of the next candidate only once every block of
-       the candidates before it has been coded, so an abort never reaches
-       another candidate.
+       the candidates before it has passed the walk's record checks (H.265)
+       or been coded (H.264), and an abort waits for earlier candidates'
+       blocks to leave the walk, so it never reaches another candidate.
      - ``rdo_walk_error_next``, ``rdo_err_record``
    * - RS4
      - A ``TABLE_LOAD`` write and a decision begin were taken in the same

@@ -1,16 +1,30 @@
 # Slipway-CABAC
 
-Slipway-CABAC is a CABAC residual entropy engine for H.264 and H.265 transform
-blocks, written in SystemVerilog for a 333 MHz clock in the ASAP7 reference
-flow. One source tree builds two variants with identical ports:
+Slipway-CABAC holds entropy coding blocks for H.264 and H.265, written in
+SystemVerilog for a 333 MHz clock in the ASAP7 reference flow. Each block is
+usable alone:
+
+- `slp_cabac_dec` and `slp_cabac_enc`, the CABAC residual engine (release
+  1.0), described first below;
+- `slp_rdo`, a rate-distortion cost engine that estimates the bit cost of an
+  encoder's candidate codings from live context states (see
+  [slp_rdo](#slp_rdo)).
+
+## CABAC engine
+
+The CABAC engine codes H.264 and H.265 transform blocks. One source tree
+builds two variants with identical ports:
 `slp_cabac_dec` reads slice data and writes coefficient records, and
 `slp_cabac_enc` reads coefficient records and writes slice data. A host
 programs the engine over APB4 and queues job descriptors in memory, and the
 macroblock or CU parser of the surrounding codec sends its own bins and each
 transform block through a syntax port, in slice order.
 
-Release 1.0 is commit 646484a. Every figure below was measured on it; later
-commits change documents and reporting scripts only.
+Release 1.0 is commit 646484a. Since then the H.264 and H.265 encoder walks
+have gained modes that `slp_rdo` uses (parameters `NbrFromUnit`,
+`DrainOnHalt` and `BlockGroups`, and an output `checked_o`), all off or left
+open in the CABAC builds, and the whole builds are laid out with their units
+kept as modules. The figures below name the commit they were measured on.
 
 ```
         APB4 (host)                                  AXI4 128-bit manager
@@ -38,7 +52,7 @@ Both variants instantiate `slp_core`, which holds the reset synchronizers,
 statistics outputs of the other units. Only the engine, the syntax port, the
 bit stream unit and the two walks differ between them.
 
-## Features
+### Features
 
 - H.264 residual_block_cabac for categories 0 to 4 (4:2:0, frame and field),
   coded_block_flag contexts from neighbors through a 512-macroblock line
@@ -65,9 +79,10 @@ bit stream unit and the two walks differ between them.
 - A watchdog that counts only the cycles in which a residual block is walked,
   completion counts that saturate at 65,535, and a check of the
   rbsp_stop_one_bit at the end of every slice.
-- Both builds laid out whole in ASAP7 at 333 MHz, every unit laid out and
-  proved equal to its RTL, and both netlists simulated from unknown register
-  values.
+- Both builds laid out whole in ASAP7 at 333 MHz with their units kept as
+  modules, every unit laid out and proved equal to its RTL, the encoder's
+  routed whole build proved unit by unit with its glue, and both netlists
+  simulated from unknown register values.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, memory
 structures, syntax port, jobs, errors), `microarchitecture.rst` (unit
@@ -75,6 +90,61 @@ contracts), `units/` (one section per unit), `model.rst` (reference model),
 `verification.rst` (test plan), `design_review.rst`, `formal.rst`,
 `coverage.rst` and `implementation.rst`. The C register header is
 `sw/include/slp_regs.h`.
+
+## slp_rdo
+
+`slp_rdo` serves an encoder's mode decision. For each candidate coding of a
+CU or macroblock it returns the rate R, the sum of the costs of the
+candidate's bins under the context states that the CABAC encoder would hold,
+and the cost J = D + λ·R. For each decision it returns the best candidate,
+and a committing decision copies that candidate's states into its base set,
+so the states stay live from one decision to the next. Sets are saved to
+memory and restored in the layout that `slp_cabac_enc` writes, which serves
+partition searches and H.265 wavefronts, and lets either block start from a
+set the other saved.
+
+```
+   APB4 (host)               AXI4 128-bit manager
+       |                             |
+ +-----v--------+          +---------v---------+
+ | slp_rdo_regs |--------->| slp_rdo_mem       |  table rows, base reads, saves
+ +--------------+          +---------+---------+
+                                     | base beats
+                  +------------------v---------------------+
+ request stream   |  slp_rdo_port --> slp_hevc_enc         |
+ (setup, save, -->|    |    |         slp_avc_enc          |
+  decisions,      |    |    |              | bin groups    |
+  candidates,     |    |    +--------> slp_rdo_cost <------|--> slp_rdo_store
+  bins, blocks)   |    | marks             | rate          |    (base and three
+                  |    v                   v               |     overlays)
+ result stream <--|  slp_rdo_pick: lambda * R, J, best     |
+                  |  results in order, merge command       |
+                  +----------------------------------------+
+```
+
+### Features
+
+- One bin group per cycle in the CABAC encoder engine's format: one or two
+  regular bins (two of one context chained through cost rows built at table
+  load), up to 16 bypass bins, or a terminate bin; costs from the table
+  image's cost section in 1/4096 bit, so the RTL holds no table values.
+- A base set and three overlays of 512 states in flops. Each candidate
+  writes only its own overlay and reads through it, forwarding stays within
+  one candidate, and a committing decision merges its best overlay into the
+  base in one cycle.
+- λ·R in a four-part pipelined multiplier, J with saturation, strictly
+  lower J wins, results in request order.
+- The CABAC encoder walks instantiated from their own files; the H.264 walk
+  takes its neighbor and own coded_block_flags from the unit item.
+- Framing that recovers from every stray or missing item, so every begin
+  gets exactly one end result; every error counted and the first captured.
+- Saves and setups from saved sets or initial-state blocks, with a save and
+  a later setup of one address always meeting in that order.
+
+Its specification is in `doc/rdo/`: `interface.rst` (ports, items, results,
+registers, errors, reset, concurrent events), `microarchitecture.rst`,
+`units/` and `verification.rst`. The C register header is
+`sw/include/slp_rdo_regs.h`.
 
 ## Building and testing
 
@@ -84,16 +154,26 @@ The test command is
 make ci
 ```
 
-which runs `lint` (Verilator `-Wall` and slang on both builds, and every
-RTL file against Verible's format with the settings in `.verible-format`), `elab`
-(synthesis reads both builds and refuses latches, loops and undriven or
-multiply driven nets), `test` (the reference model's self-test, every unit
-test and every top-level test of both variants in the simulator), `formal`,
-`coverage` and `mutants`. Other targets: `make corrupt`
-(the full corruption campaign), `make synth`, `make pnr` and `make gate-sim`.
-Which tool runs each step, with versions, is in `tools/README.rst`.
+which runs `lint` (Verilator `-Wall` and slang on the three builds, and
+every RTL file against Verible's format with the settings in
+`.verible-format`), `elab` (synthesis reads the three builds and refuses
+latches, loops and undriven or multiply driven nets), `test` (the reference
+model's self-test, every unit test, every top-level test of both CABAC
+variants and of `slp_rdo` in the simulator), `formal`, `coverage` and
+`mutants`. Other targets: `make corrupt` (the full corruption campaign),
+`make synth`, `make pnr` and `make gate-sim`, each of which covers
+`slp_rdo` as well (`syn/rdo.mk`). Which tool runs each step, with versions,
+is in `tools/README.rst`.
 
 ## Measured results
+
+### CABAC engine
+
+The test, coverage and mutant rows were measured by the CI run of commit
+77b7ed2. The corruption campaign, synthesis and gate-level rows are those of
+release 1.0 (646484a), and the whole-build layout and proof rows were
+measured on the RTL of 449b5e0, which differs from 77b7ed2 only in the
+encoder walks' modes that the CABAC builds leave off.
 
 | Figure | Target | Measured | Target name |
 | --- | --- | --- | --- |
@@ -104,16 +184,16 @@ Which tool runs each step, with versions, is in `tools/README.rst`.
 | corrupted slices flagged, one random byte each | 95 % of 1,000 | 99.2 % (992) | `make corrupt` |
 | worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.285 | `make corrupt` |
 | job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
-| RTL lines and branches covered | 90 % | 99.1 % and 98.3 % | `make coverage` |
-| cover properties of the RTL and covergroup bins reached | every one, or listed with its reason | 10 of 10 properties, 789 of 789 bins | `make coverage` |
+| RTL lines and branches covered, CABAC units | 90 % | 99.1 % and 98.3 % | `make coverage` |
+| cover properties of the RTL and covergroup bins reached, both blocks | every one, or listed with its reason | 19 of 19 properties, 880 of 880 bins | `make coverage` |
 | read and write bursts in flight at most | exactly 8 | 8 and 8 in both builds | `make top` (tests `bursts_rd`, `bursts_wr`) |
 | stall causes and issue cycles against the measured job cycles | equal | equal in `perf_dec` (116,298 cycles) and `perf_enc` (81,642) | `make top` (tests `perf_dec`, `perf_enc`) |
 | syntax port hold of one snapshot, buffer free | none set | 36 (decoder), 39 (encoder) | `make top` (test `saved_wpp_dep`) |
-| worst setup slack at WC of the routed whole build, decoder and encoder | 0 ps or more at 3,000 ps | +320.7 ps and +367.3 ps | `make pnr` (`pnr-build-dec`, `pnr-build-enc`) |
-| worst hold slack at BC of the routed whole build, decoder and encoder | 0 ps or more | +9.4 ps and +7.6 ps | `make pnr` |
+| worst setup slack at WC of the routed whole build, decoder and encoder | 0 ps or more at 3,000 ps | +149.7 ps and +360.1 ps | `make pnr` (`pnr-build-dec`, `pnr-build-enc`) |
+| worst hold slack at BC of the routed whole build, decoder and encoder | 0 ps or more | +10.2 ps and +9.2 ps | `make pnr` |
 | unrouted nets and router DRC violations, both builds and all 14 units | none | none | `make pnr` |
-| units whose routed netlist is proved equal to the RTL | all 14 | all 14 | `make pnr` |
-| routed whole builds proved equal to the RTL | both | neither: no answer (see known issues) | `make pnr` (`pnr-build-equiv-dec`, `pnr-build-equiv-enc`) |
+| units whose routed netlist is proved equal to the RTL | all 14 | all 14 (on 646484a) | `make pnr` |
+| routed whole builds proved equal to the RTL, unit by unit with the glue | both | encoder: all 19 proofs in one run; decoder: each of its 19 proofs passed, but in three runs, the glue by hand (see known issues) | `make pnr` (`pnr-build-equiv-enc`, `pnr-build-equiv-dec`) |
 | netlist runs from unknown register values (smoke, 30 H.264 and 30 H.265 jobs) | pass | pass on both builds | `make gate-sim` |
 | worst setup slack with ideal clocks at the slow corner, decoder and encoder (forecast) | none; the routed build is the measure | -120.4 ps and met | `make synth` |
 | mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 0 proved, 1 waived (M16) | `make mutants` |
@@ -124,25 +204,58 @@ the error codes equal the reference model's for every slice. The flagged
 slices ended with `ErrTermValue` (872), `ErrSliceUnderrun` (95) and
 `ErrTrailing` (25). The regular test list runs the first 100 slices.
 
-Synthesis, layout, proof and gate-level figures are in
-`doc/implementation.rst`.
+### slp_rdo
+
+The test, coverage, proof and mutant rows were measured by the CI run of
+commit 77b7ed2. Synthesis, the unit layouts other than `slp_rdo_port` and
+the gate-level runs were measured on e636f37 (the layouts of the store,
+cost, memory and pick units on eae6141, whose RTL is theirs in e636f37), and
+the layout of `slp_rdo_port` on 26987b4, the last change of the block's RTL.
+
+| Figure | Target | Measured | Target name |
+| --- | --- | --- | --- |
+| top-level tests, each result and base checked against the cost model | pass | 33 of 33 and the model check | `make test` (`rdo-ci`) |
+| throughput, 64 H.265 16x16 and 32x32 QP 22 candidates, 100-cycle memory latency | none set | 2.304 bins per cycle | `make test` (test `rdo_perf`) |
+| cycles without a group over that run, by cause | none set | 139 request, 11 walk, 88 merge, 0 overlay, 0 command, 0 pick, of 27,430 | `make test` (test `rdo_perf`) |
+| RTL lines and branches covered, `rtl/rdo` | 90 % | 97.1 % and 99.7 % | `make coverage` |
+| test plan cover points | every one, or listed with its reason | 91 of 91 bins | `make coverage` |
+| formal properties: overlay roles, writes only to the group's overlay, merges, reads, one end result per begin in order | proved | all pass, bounded at 22, 18 and 12 steps | `make formal` (`rdo/*`) |
+| mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 1 proved (M60), 0 waived | `make mutants` |
+| worst setup slack with ideal clocks at the slow corner | 0 ps or more at 3,000 ps | +146.6 ps (171,804 cells) | `make synth` (`synth-rdo`) |
+| unit layouts (6 units and both walks in the block's settings): unrouted nets, router DRC violations | none | none | `make pnr` (`pnr-rdo`) |
+| worst setup slack at WC and hold slack at BC over the unit layouts | 0 ps or more | +416.3 ps (`slp_rdo_store`) and +9.6 ps (`slp_rdo_pick`) | `make pnr` (`pnr-rdo`) |
+| unit layouts proved equal to the RTL | all 8 | all 8 | `make pnr` (`pnr-rdo`) |
+| netlist runs from unknown register values (`rdo_smoke`, `rdo_random`), control outputs known after reset | pass | pass | `make gate-sim` (`gate-sim-rdo`) |
+
+The block is past 40,000 cells, so it is laid out unit by unit from the
+CABAC block's config and constraints. Synthesis, layout, proof and
+gate-level figures of both blocks are in `doc/implementation.rst`.
 
 ## Known issues
 
 Each line is a check that is unmet or waived, or a weakness found by review,
-with its reason. None of them corrupts data or hangs the engine in the use
-that the interface specification allows.
+with its reason. None of them corrupts data or hangs a block in the use that
+its interface specification allows.
 
-- `make pnr` fails on the proofs of the two routed whole builds
-  (`pnr-build-equiv-dec`, `pnr-build-equiv-enc`), which ended without an
-  answer. The decoder's ran out of its 45-minute budget. The encoder's
-  stopped after 45 minutes on the engine reset synchronizer
-  (`u_core.u_eng_rst.sync_q[1]`), whose register has no partner of its own
-  in the reference of synthesis. Both builds route clean and meet setup and
-  hold at both corners, and the routed netlist of every unit is proved, so
-  what no proof covers is the glue of `slp_core` and the two tops (about 440
-  cells) and the wiring between the units. On the routed encoder of an earlier
-  commit, yosys-abc's `dsec` gave no answer within an hour either.
+### CABAC engine
+
+- `make pnr-build-equiv-dec` has not passed in one run, so `make pnr` fails
+  on it. The routed decoder is proved unit by unit (each unit's module
+  against its RTL, then against the routed module) and its glue with the
+  units as black boxes: 19 proofs. Every one of them passed in some run on
+  the same layout, the glue by hand with the target's own job, but the RTL
+  proof of `slp_job` is answered only without the synthesis hints and that
+  of `slp_arith_dec` only with them, and the target's retry after ten
+  minutes falls back to the mode in which `slp_arith_dec` has not answered.
+  Running both modes side by side is the fix not yet written. The encoder
+  passes all 19 in one run.
+- The glue proofs of both whole builds run with the checker's rule on clock
+  and reset pins turned off. The only ASAP7 register with a clear pin stores
+  the complement of its data, so the last stage of a reset synchronizer can
+  never have the partner of one polarity that the rule asks for; this, and
+  no merged register, is what stopped the flat proof of release 1.0
+  (`doc/implementation.rst`, `tools/README.rst`). The unit proofs keep the
+  rule.
 - Mutant M16 (the reset value of a flag of the H.265 request walk that every
   block clears before it reads it) can be neither killed nor proved: its proof
   ran 130 minutes without an answer, so it stays waived with its reason
@@ -180,3 +293,34 @@ that the interface specification allows.
 - `make gate-sim` leaves out the testbench's probes into the RTL hierarchy,
   so the context bank checks and stall counts of the RTL runs are not made on
   a netlist.
+
+### slp_rdo
+
+- The block is laid out only unit by unit. Its top level (reset
+  synchronizer, request gating, busy flag, about 2,300 cells) is in no
+  layout and no proof, no netlist of the whole block is proved equal to its
+  RTL, and paths between units are timed after routing only against the
+  constraints' port delays and with ideal clocks in the block's synthesis.
+- A path runs combinationally from `req_i` to `prdata_o` (an item taken
+  changes `STATUS.BUSY` in the same cycle). It meets timing in the block's
+  synthesis (+313.4 ps with ideal clocks), but no layout times it in one
+  piece.
+- The formal proofs are bounded (22 steps for the overlay roles, 18 for the
+  reads, 12 for the port's framing, which covers streams of about ten
+  items), and the reads proof uses two contexts.
+- A residual block whose records are both cut short and hold an empty
+  listed sub-block can answer the walk's `RdoErrRecordEmpty` where the
+  reference model, which judges a block's coefficients only once its records
+  are complete, expects `RdoErrRecordOrder`. No test sends that case.
+- The bin counters are exact only for streams in which no candidate fails;
+  a failed candidate adds between none and all of its bins, as the interface
+  specification allows.
+- An H.264 candidate that begins with a residual block waits for the walk
+  to finish the candidate before it, because that walk takes one block at a
+  time. H.265 candidates run back to back.
+- The cost engine's input ready drops only in the first cycle after reset,
+  because three overlays bound the rates owed, so its backpressure path is
+  barely exercised by the tests.
+- Synthesis, the gate-level runs and every unit layout but the port's were
+  measured before the port's last change (26987b4), which touches only that
+  unit.

@@ -94,6 +94,34 @@ table B.8 gives last_significant_coeff_flag ranges 210 to 213 and 214 to 228
 for chroma DC and AC, which is a misprint. The model and the engine use 210
 to 212 and 213 to 226.
 
+The header also carries the cost section that ``slp_rdo`` reads, in the
+place the CABAC block leaves reserved: a regular bin of state ``σ`` costs
+``round(-4096 * log2(p))`` at byte ``384 + 4σ + 2·outcome``, where ``p`` is
+the probability of the outcome at that state (the LPS probability
+``0.5 * a^σ`` with ``a = (0.01875 / 0.5)^(1/63)``, the MPS probability its
+complement), and the terminate bin costs the same function of the
+probability 2/383 of a 1 at bytes 640 and 642. The CABAC block reads only
+bytes 0 to 383, so its results do not depend on these bytes.
+
+Rate-distortion cost model
+--------------------------
+
+``slp_rdo_model`` (in ``slp_model_rdo.svh``) takes the request items of
+``slp_rdo`` one at a time and gives the results they must produce, so a
+test knows every expected result when it sends the item. It holds the base
+set, the configuration of the last setup, the framing state and the status
+of the open decision and candidate, and a copy of the memory that saves
+write and setups read. A candidate is coded from a copy of the base: its
+syntax bins directly, its residual blocks through the model's own encoder
+walks (``slp_model_avc`` and ``slp_model_hevc``), with the unit item's
+neighbor and own coded_block_flags loaded into the H.264 walk. Each regular
+bin adds the cost of its outcome from the image's cost section and moves
+its context as ``encode_decision`` does, so the costs and the states follow
+the CABAC encoder model exactly. The model applies the framing, error and
+ordering rules of the interface specification of ``slp_rdo`` in request
+order, and keeps the register counters and ``FIRST_ERROR`` as the host
+would read them, with the bin counters as a range where a candidate fails.
+
 Job scripts
 -----------
 

@@ -169,8 +169,8 @@ is in `tools/README.rst`.
 
 ### CABAC engine
 
-The test, coverage and mutant rows were measured by the CI run of commit
-77b7ed2. The corruption campaign, synthesis and gate-level rows are those of
+The test and coverage rows were measured by the CI run of commit 77b7ed2
+and the mutant row by `make mutants` on 59ff60c. The corruption campaign, synthesis and gate-level rows are those of
 release 1.0 (646484a), and the whole-build layout and proof rows were
 measured on the RTL of 449b5e0, which differs from 77b7ed2 only in the
 encoder walks' modes that the CABAC builds leave off.
@@ -206,8 +206,10 @@ slices ended with `ErrTermValue` (872), `ErrSliceUnderrun` (95) and
 
 ### slp_rdo
 
-The test, coverage, proof and mutant rows were measured by the CI run of
-commit 77b7ed2. Synthesis, the unit layouts other than `slp_rdo_port` and
+The test, coverage and proof rows were measured by the CI run of commit
+77b7ed2, and the mutant row by `make mutants` on 59ff60c, which records the
+equivalence proof of M60 again: its digest covers the package and the
+memory unit's age counter, which changed after the first proof. Synthesis, the unit layouts other than `slp_rdo_port` and
 the gate-level runs were measured on e636f37 (the layouts of the store,
 cost, memory and pick units on eae6141, whose RTL is theirs in e636f37), and
 the layout of `slp_rdo_port` on 26987b4, the last change of the block's RTL.

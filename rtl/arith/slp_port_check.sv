@@ -25,18 +25,7 @@ module slp_port_check
     if (req_i.op > SynAbort) begin
       bad_o = 1'b1;
     end else if (req_i.op == SynResidual) begin
-      if (hevc_i) begin
-        bad_o = (req_i.resid.log2_size < 3'd2) || (req_i.resid.log2_size > 3'd5) ||
-            (req_i.resid.c_idx == 2'd3) || (req_i.resid.scan_idx == 2'd3);
-      end else begin
-        bad_o = (req_i.resid.cat > 3'd4) || !unit_seen_i;
-        if (req_i.resid.cat >= 3'd3) begin
-          bad_o = bad_o || (req_i.resid.c_idx == 2'd0) || (req_i.resid.c_idx == 2'd3);
-        end
-        if (req_i.resid.cat == 3'd4) begin
-          bad_o = bad_o || (req_i.resid.blk_idx > 4'd3);
-        end
-      end
+      bad_o = resid_out_of_range(req_i.resid, hevc_i, unit_seen_i);
     end else if (req_i.op == SynBypass) begin
       bad_o = (req_i.count == 5'd0) || (req_i.count > 5'd16);
     end else if (req_i.op == SynRaw) begin

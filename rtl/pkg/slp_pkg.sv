@@ -374,6 +374,28 @@ package slp_pkg;
     logic [SbCountW-1:0] sb_count;
   } slp_syn_rsp_t;
 
+  // field ranges of a residual request; an H.264 block also needs a unit before it
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the block tag and the bypass flag take no part in the check
+  function automatic logic resid_out_of_range(input slp_resid_t resid, input logic hevc,
+                                              input logic unit_seen);
+    logic bad;
+    if (hevc) begin
+      bad = (resid.log2_size < 3'd2) || (resid.log2_size > 3'd5) || (resid.c_idx == 2'd3) ||
+          (resid.scan_idx == 2'd3);
+    end else begin
+      bad = (resid.cat > 3'd4) || !unit_seen;
+      if (resid.cat >= 3'd3) begin
+        bad = bad || (resid.c_idx == 2'd0) || (resid.c_idx == 2'd3);
+      end
+      if (resid.cat == 3'd4) begin
+        bad = bad || (resid.blk_idx > 4'd3);
+      end
+    end
+    return bad;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // decoder bin request from the walks and the syntax front end
   typedef enum logic [1:0] {
     BinRegular = 2'd0,

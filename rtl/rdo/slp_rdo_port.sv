@@ -222,20 +222,7 @@ module slp_rdo_port
   end
 
   // residual fields as the syntax port checks them
-  always_comb begin
-    if (hevc) begin
-      resid_bad = (resid.resid.log2_size < 3'd2) || (resid.resid.log2_size > 3'd5) ||
-          (resid.resid.c_idx == 2'd3) || (resid.resid.scan_idx == 2'd3);
-    end else begin
-      resid_bad = (resid.resid.cat > 3'd4) || !unit_seen_q;
-      if (resid.resid.cat >= 3'd3) begin
-        resid_bad = resid_bad || (resid.resid.c_idx == 2'd0) || (resid.resid.c_idx == 2'd3);
-      end
-      if (resid.resid.cat == 3'd4) begin
-        resid_bad = resid_bad || (resid.resid.blk_idx > 4'd3);
-      end
-    end
-  end
+  assign resid_bad = resid_out_of_range(resid.resid, hevc, unit_seen_q);
 
   // decision fields of the begin and end marks
   always_comb begin

@@ -169,11 +169,13 @@ is in `tools/README.rst`.
 
 ### CABAC engine
 
-The test and coverage rows were measured by the CI run of commit 77b7ed2
-and the mutant row by `make mutants` on 59ff60c. The corruption campaign, synthesis and gate-level rows are those of
-release 1.0 (646484a), and the whole-build layout and proof rows were
-measured on the RTL of 449b5e0, which differs from 77b7ed2 only in the
-encoder walks' modes that the CABAC builds leave off.
+The test and coverage rows were measured by the CI run of commit ad0bc40
+and the mutant row by `make mutants` on 27965f8. The corruption campaign,
+synthesis and gate-level rows are those of release 1.0 (646484a), and the
+whole-build layout and proof rows were measured on the RTL of 449b5e0,
+which differs from ad0bc40 only in the encoder walks' modes that the CABAC
+builds leave off and in the residual range check, which moved into a
+package function without a change of logic.
 
 | Figure | Target | Measured | Target name |
 | --- | --- | --- | --- |
@@ -207,12 +209,15 @@ slices ended with `ErrTermValue` (872), `ErrSliceUnderrun` (95) and
 ### slp_rdo
 
 The test, coverage and proof rows were measured by the CI run of commit
-77b7ed2, and the mutant row by `make mutants` on 59ff60c, which records the
-equivalence proof of M60 again: its digest covers the package and the
-memory unit's age counter, which changed after the first proof. Synthesis, the unit layouts other than `slp_rdo_port` and
-the gate-level runs were measured on e636f37 (the layouts of the store,
-cost, memory and pick units on eae6141, whose RTL is theirs in e636f37), and
-the layout of `slp_rdo_port` on 26987b4, the last change of the block's RTL.
+ad0bc40, and the mutant row by `make mutants` on 27965f8, which records the
+equivalence proof of M60 again, because its digest covers the packages and
+the memory unit's age counter, which changed after the first proof.
+Synthesis, the unit layouts other than `slp_rdo_port` and the gate-level
+runs were measured on e636f37 (the layouts of the store, cost, memory and
+pick units on eae6141, whose RTL is theirs in e636f37), and the layout of
+`slp_rdo_port` on 26987b4. Commit ad0bc40 then moved the port's residual
+range check into a package function shared with the CABAC syntax port,
+without a change of logic, and no layout was run on it.
 
 | Figure | Target | Measured | Target name |
 | --- | --- | --- | --- |
@@ -324,5 +329,6 @@ its interface specification allows.
   because three overlays bound the rates owed, so its backpressure path is
   barely exercised by the tests.
 - Synthesis, the gate-level runs and every unit layout but the port's were
-  measured before the port's last change (26987b4), which touches only that
-  unit.
+  measured before the port's change in 26987b4, and no layout was run after
+  ad0bc40, which moved the port's residual range check into a package
+  function without a change of logic.

@@ -33,6 +33,9 @@ TB_FILES := \
 	dv/tests/slp_test_cover.sv \
 	dv/tests/slp_test_review.sv \
 	dv/tests/slp_test_stress.sv \
+	dv/tests/slp_test_repair_bus.sv \
+	dv/tests/slp_test_repair_order.sv \
+	dv/tests/slp_test_repair_err.sv \
 	dv/tb/tb_top.sv
 TB_INCS := +incdir+rtl/include +incdir+dv/model +incdir+dv/tb
 TB_C := dv/tb/slp_regs_dpi.c

@@ -211,6 +211,9 @@ module tb_top;
   slp_test_cover u_test_cover ();
   slp_test_review u_test_review ();
   slp_test_stress u_test_stress ();
+  slp_test_repair_bus u_test_repair_bus ();
+  slp_test_repair_order u_test_repair_order ();
+  slp_test_repair_err u_test_repair_err ();
 
   // outputs that must stay low in reset and for two cycles after it
   int unsigned since_reset;
@@ -407,6 +410,9 @@ module tb_top;
     if (!found) u_test_cover.run(test_name, found);
     if (!found) u_test_review.run(test_name, found);
     if (!found) u_test_stress.run(test_name, found);
+    if (!found) u_test_repair_bus.run(test_name, found);
+    if (!found) u_test_repair_order.run(test_name, found);
+    if (!found) u_test_repair_err.run(test_name, found);
     if (!found) fail($sformatf("no test named %s", test_name));
     finish_test();
   end

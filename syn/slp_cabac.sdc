@@ -15,7 +15,9 @@ set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni
 set_input_delay -max $io_max -clock core_clk $data_inputs
 set_input_delay -min $io_min -clock core_clk $data_inputs
 set_output_delay -max $io_max -clock core_clk [all_outputs]
-set_output_delay -min $io_min -clock core_clk [all_outputs]
+# An output must hold until the receiver's minimum input delay has passed, so its
+# minimum delay is the negative of that figure.
+set_output_delay -min [expr {-$io_min}] -clock core_clk [all_outputs]
 
 # the pin reset enters two synchronizer stages before any logic sees it
 set_input_delay -max $io_max -clock core_clk [get_ports rst_ni]

@@ -393,6 +393,10 @@ The engine holds no table values. Firmware builds a table image at
        ``{standard[0], init_type[1:0], slice_qp[5:0]}``; byte ``c`` of a
        block is the state of context ``c`` as ``{valMPS, pStateIdx}``
 
+The image must hold the standards' rangeTabLPS, transIdxMPS and transIdxLPS
+values (ITU-T H.264 Tables 9-44 and 9-45, which H.265 uses unchanged). Other
+values are not supported.
+
 A table load reads bytes 0 to 383 and builds the engine's extended rows. It
 is accepted only while ``STATUS.BUSY`` is 0. Otherwise it is rejected and
 ``IRQ_STATUS.TABLE_ERROR`` is set. A job that reaches the head while a load
@@ -510,6 +514,31 @@ gives ``status``: ``RspOk``, ``RspAborted`` (the request was not carried out)
 or ``RspEnded`` (a terminate bin of 1 ended the job). The fields of a request
 that its operation does not use are ignored.
 
+The structs are packed with the first field in the most significant bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Struct
+     - Fields and bits
+   * - ``slp_syn_req_t`` (116 bits)
+     - ``op`` [115:112], ``tag`` [111:96], ``ctx`` [95:87], ``count``
+       [86:82], ``value`` [81:66], ``term`` [65:64], ``align`` [63],
+       ``reinit`` [62], ``unit`` [61:41], ``resid`` [40:10], ``abort_code``
+       [9:2], ``snap`` [1], ``save_end`` [0]
+   * - ``slp_syn_rsp_t`` (30 bits)
+     - ``op`` [29:26], ``status`` [25:24], ``value`` [23:8], ``cbf`` [7],
+       ``sb_count`` [6:0]
+   * - ``slp_unit_t`` (21 bits)
+     - ``mb_x`` [20:12], ``left_avail`` [11], ``above_avail`` [10],
+       ``intra`` [9], ``ipcm`` [8], ``skip`` [7], ``intra16x16`` [6],
+       ``cbp`` [5:0]
+   * - ``slp_resid_t`` (31 bits)
+     - ``cat`` [30:28], ``blk_idx`` [27:24], ``c_idx`` [23:22],
+       ``log2_size`` [21:19], ``scan_idx`` [18:17], ``tq_bypass`` [16],
+       ``blk_tag`` [15:0]
+
 .. list-table::
    :header-rows: 1
    :widths: 14 43 43
@@ -577,8 +606,13 @@ is then handled as a begin. A request with a field outside its range
 3, an operation code above 8, or an H.264 residual request before the job's
 first unit request) ends the job with ``ErrRequest``. In the encoder a
 ``TermMustEnd`` request with value 0 is ``ErrTermValue`` and nothing is
-coded. ``RspEnded`` is sent after the trailing check (decoder) or after the
-last byte beat has been handed to the write stream (encoder). Records left
+coded. An initial offset of 510 or 511, found at a job's start or at the
+re-initialization of a ``SynRaw``, is charged to the next request. That
+request is answered ``RspAborted`` and, if it is a residual request, counts
+as a block in word 6, while the begin or the ``SynRaw`` itself is answered
+``RspOk`` (the ``SynRaw`` with its bits). ``RspEnded`` is sent after the
+trailing check (decoder) or after the last byte beat has been handed to the
+write stream (encoder). Records left
 unread in the encoder's input stream when the job ends are discarded without
 an error. After an error the rest of the job's requests are answered
 ``RspAborted`` until the next begin. Residual requests queue inside the
@@ -591,7 +625,10 @@ categories 1 and 2, the 4x4 chroma block index 0 to 3 for category 4),
 ``c_idx`` (1 Cb, 2 Cr for categories 3 and 4) and ``blk_tag``. H.265 residual
 requests use ``log2_size`` 2 to 5, ``c_idx`` 0 to 2, ``scan_idx`` (0
 diagonal, 1 horizontal, 2 vertical), ``tq_bypass`` and ``blk_tag``. A
-residual request with a field outside these ranges is ``ErrRequest``. H.264
+residual request with a field outside these ranges is ``ErrRequest``.
+``blk_idx`` of categories 0 and 3 and ``c_idx`` of categories 0 to 2 are not
+checked, but the decoder copies them into the record header and the encoder
+compares them with the header, so a parser sends them as 0. H.264
 coded_block_flag is part of the residual block, and its context comes from
 the unit requests of the current, left and above macroblocks. H.265 cbf flags
 belong to the transform tree, so the parser codes them as regular bins and
@@ -648,7 +685,9 @@ Completion records of 32 bytes go to ``CMPL_BASE + 32 * CMPL_HEAD[3:0]``.
      - Field
    * - 0
      - [15:0]
-     - job tag
+     - job tag; undefined for a job whose descriptor read failed, which
+       the host finds by its place in the ring because jobs complete in
+       submission order
    * - 0
      - [23:16]
      - error code (``slp_err_e``), 0 for success
@@ -660,7 +699,8 @@ Completion records of 32 bytes go to ``CMPL_BASE + 32 * CMPL_HEAD[3:0]``.
        its sets of that kind had an OKAY response)
    * - 1
      - 
-     - byte position of the first error. Decoder: slice bytes (as stored)
+     - 0 when the job has no error; otherwise the byte position of the
+       first error. Decoder: slice bytes (as stored)
        that hold bits consumed up to and including the failing step.
        Encoder overflow: the capacity plus one, the position of the first
        byte that did not fit. Other encoder errors: the bytes produced when
@@ -672,7 +712,9 @@ Completion records of 32 bytes go to ``CMPL_BASE + 32 * CMPL_HEAD[3:0]``.
        needed when the overflow flag is set
    * - 3
      - 
-     - record bytes written (decoder) or read (encoder)
+     - record bytes written (decoder), or the record bytes consumed by the
+       job's residual requests (encoder), which can be fewer than the
+       descriptor's record length
    * - 4
      - 
      - regular bins
@@ -686,7 +728,10 @@ Completion records of 32 bytes go to ``CMPL_BASE + 32 * CMPL_HEAD[3:0]``.
        below that)
    * - 7
      - 
-     - cycles from the job's start to its end
+     - cycles from the cycle in which the begin starts the job (a begin can
+       be accepted and held before that) to the cycle in which the job
+       ends; at the port this is two more than the cycles from the begin's
+       response to the response that ends the job
 
 The ring holds 16 records. When ``CMPL_HEAD - CMPL_TAIL`` is 16 the finished
 job waits and no new job starts until the host advances ``CMPL_TAIL``. A
@@ -754,7 +799,8 @@ word 3 of the completion record then counts the header's slot, so a host
 reads the records of a failed job only up to its last answered block. The encoder reads exactly the
 descriptor's record length. A residual request with no record left is
 ``ErrRecordUnderrun``, a header whose fields disagree with the residual
-request or with the standard is ``ErrRecordField``, a listed sub-block
+request or with the standard is ``ErrRecordField`` (its block tag must equal
+the request's, and its reserved bits are ignored), a listed sub-block
 without a nonzero coefficient is ``ErrRecordEmpty``, and a block in which sign
 hiding applies whose hidden sign disagrees with the parity of its levels is
 ``ErrSignParity``.
@@ -796,9 +842,11 @@ in full, in request order. A snapshot of a kind that the job's descriptor
 does not enable ends the job with ``ErrSnapshotInvalid`` and is answered
 ``RspAborted``. No later request is carried out while the copy is taken. The
 snapshot buffer holds one set and is free again once every W beat of that
-set has been sent. A snapshot that finds the buffer free is answered 36
-cycles after the response to the request before it in the decoder, and at
-most 39 in the encoder. The encoder answers a residual request once its last
+set has been sent. In the decoder a snapshot that finds the buffer free is
+answered 37 cycles after its acceptance or 35 cycles after the response to
+the request before it, whichever is later. In the encoder it is answered 37
+cycles after its acceptance or at most 39 cycles after the response before
+it, whichever is later. The encoder answers a residual request once its last
 bin is issued, so its snapshot first waits for the engine to code the bins
 before it. Two snapshots at one point (a wavefront set and a
 dependent-slice set after the second CTU of a row) hold the port for about
@@ -955,7 +1003,8 @@ length is word 3 of the descriptor and blocks the residual requests so far
 
 When a later error ends an encoder job that has overflowed, the code is that
 error, the overflow flag stays set, and word 2 holds the bytes counted up to
-the error, which is then not the number of bytes needed.
+the error, which is then not the number of bytes needed. The overflow flag of
+a failed encoder job is set exactly when word 2 exceeds the capacity.
 
 Concurrent events
 -----------------

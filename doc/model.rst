@@ -377,10 +377,12 @@ that hold the bits consumed when the error was found. At initialization 9
 bits are consumed, so an initial offset of 510 or more reports 2. A trailing
 error reports the bytes up to and including the first offending one. A job
 that ends cleanly consumes the whole slice length, because the trailing
-check reads to its end. In the encoder ``err_pos`` is the number of escaped
-bytes completed before the error, and the capacity on overflow.
-``stream_bytes`` of a failed encoder job equals ``err_pos``, because the
-engine drops the bits it holds when the job ends.
+check reads to its end. In the encoder ``err_pos`` is the capacity on
+overflow. For another error the model gives the number of escaped bytes
+completed before the error, as ``err_pos`` and as ``stream_bytes``. The
+engine's ``err_pos`` of such a job trails the bytes it produced and may be
+below its word 2, so, as the interface specification says of word 1, it is
+informative only.
 
 An encoder job overflows when the bytes it produces, or for a failed job
 the bytes completed before the error, exceed ``slice_capacity``. Without an

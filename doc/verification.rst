@@ -508,8 +508,10 @@ it, as a parser that takes the wavefront set right after the last block of
 the second CTU would. The hold of a snapshot is counted from the later of
 the previous request's response and the cycle after the snapshot's
 acceptance to its own response, so it includes any wait for earlier bins to
-be committed. It must not exceed the specification's 36 cycles for a
-snapshot that finds the buffer free. For two snapshots at one point the
+be committed. For a snapshot that finds the buffer free it must not exceed
+36 cycles in the decoder and 39 in the encoder, which is what the
+specification's figures (37 cycles after acceptance, or 35 and at most 39
+after the previous response) give in this count. For two snapshots at one point the
 count runs to the second response and is printed only, because the
 specification gives an approximate figure. The start of each job is printed
 as the cycles from the response that ended the job before it in the ring to

@@ -71,7 +71,36 @@ Requests
 An item is taken when ``req_valid_i`` and ``req_ready_o`` are high. Field
 ``op`` (``slp_rdo_op_e``) names the item and ``data`` holds its payload,
 laid out as the payload type of the table. Bits a payload does not name are
-ignored.
+ignored. A request is ``{op, data}`` (``op`` in bits [131:128]), and each
+payload is packed from data bit 0 in the order of its fields below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Payload
+     - Fields and data bits
+   * - ``slp_rdo_setup_t``
+     - ``standard`` [1:0], ``slice_qp`` [7:2], ``init_type`` [9:8],
+       ``sign_hiding`` [10], ``field_pic`` [11], ``source`` [13:12],
+       ``addr`` [53:14]
+   * - ``slp_rdo_save_t``
+     - ``addr`` [39:0]
+   * - ``slp_rdo_dec_t``
+     - ``tag`` [15:0], ``lambda`` [39:16], ``commit`` [40]
+   * - ``slp_rdo_cand_t``
+     - ``distortion`` [31:0]
+   * - ``slp_rdo_regular_t``
+     - ``ctx`` [8:0], ``value`` [9]
+   * - ``slp_rdo_bypass_t``
+     - ``count`` [4:0], ``value`` [20:5]
+   * - ``slp_rdo_term_t``
+     - ``value`` [0]
+   * - ``slp_rdo_unit_t``
+     - ``unit`` [20:0] (``slp_unit_t``), ``above`` [31:21], ``left``
+       [42:32], ``own`` [69:43]
+   * - ``slp_rdo_resid_t``
+     - ``resid`` [30:0] (``slp_resid_t``)
 
 .. list-table::
    :header-rows: 1
@@ -240,6 +269,11 @@ its candidates.
    * - ``rate``, ``cost``
      - R and J of the candidate, or of the best candidate of a decision
 
+The result is 100 bits wide, packed with the first field of the table in the
+most significant bits: ``kind`` [99:98], ``tag`` [97:82], ``index`` [81:74],
+``status`` [73:66], ``saturated`` [65], ``committed`` [64], ``rate``
+[63:32], ``cost`` [31:0].
+
 A candidate whose status is not ``RdoOk`` reports ``rate``, ``cost`` and
 ``saturated`` as 0. A decision whose status is not ``RdoOk`` still reports
 its best candidate, if it has one, but commits nothing. A decision with no
@@ -285,7 +319,9 @@ that set. ``slp_rdo`` orders its own accesses:
 * a setup's fields are checked in the order field ranges, address
   alignment, tables valid. A setup that fails a check changes nothing.
   ``field_pic`` set with H.265 and ``sign_hiding`` set with H.264 are field
-  range errors.
+  range errors;
+* a save's checks are made in the order address alignment, bus hang, base
+  valid.
 
 Framing and stray items
 -----------------------
@@ -301,8 +337,8 @@ at most the decision it falls in.
      - Outcome
    * - setup, save or decision begin inside an open decision
      - an open candidate is closed with ``RdoErrClosed``, then the
-       decision with ``RdoErrClosed`` and no commit; the item is then
-       carried out
+       decision with ``RdoErrClosed`` unless it already holds an error,
+       and no commit; the item is then carried out
    * - candidate begin inside an open candidate
      - the open candidate is closed with ``RdoErrClosed``; the new one
        begins
@@ -321,7 +357,9 @@ at most the decision it falls in.
 Candidate errors
 ----------------
 
-The first error of a candidate sets its status. The candidate's later items
+The first error of a candidate sets its status. Record checks are made as
+each record beat arrives, so the first failing beat sets the status, also
+when the block's records are later cut short. The candidate's later items
 are dropped up to its end, which is carried out, or to the item that closes
 it. The walk is aborted where it holds a block of the candidate, and the
 candidate's states are discarded. A walk takes a block of the next candidate

@@ -190,7 +190,7 @@ package function without a change of logic.
 | cover properties of the RTL and covergroup bins reached, both blocks | every one, or listed with its reason | 19 of 19 properties, 880 of 880 bins | `make coverage` |
 | read and write bursts in flight at most | exactly 8 | 8 and 8 in both builds | `make top` (tests `bursts_rd`, `bursts_wr`) |
 | stall causes and issue cycles against the measured job cycles | equal | equal in `perf_dec` (116,298 cycles) and `perf_enc` (81,642) | `make top` (tests `perf_dec`, `perf_enc`) |
-| syntax port hold of one snapshot, buffer free | none set | 36 (decoder), 39 (encoder) | `make top` (test `saved_wpp_dep`) |
+| syntax port hold of one snapshot, buffer free, from the later of the cycle after its acceptance and the response before it | none set | 36 (decoder), 39 (encoder) | `make top` (test `saved_wpp_dep`) |
 | worst setup slack at WC of the routed whole build, decoder and encoder | 0 ps or more at 3,000 ps | +149.7 ps and +360.1 ps | `make pnr` (`pnr-build-dec`, `pnr-build-enc`) |
 | worst hold slack at BC of the routed whole build, decoder and encoder | 0 ps or more | +10.2 ps and +9.2 ps | `make pnr` |
 | unrouted nets and router DRC violations, both builds and all 14 units | none | none | `make pnr` |
@@ -275,7 +275,7 @@ its interface specification allows.
   (`doc/design_review.rst`, row RR11).
 - The encoder's snapshot waits for the engine to code every earlier bin,
   although only their context writes matter, so it is answered up to 39
-  cycles after the previous response where the decoder takes 36
+  cycles after the previous response where the decoder takes 35
   (`make build/tb/sim-enc/saved_wpp_dep.res`).
 - Coverage: one cover point of the test plan, two context writes naming one
   context in a cycle, is never reached, because the engine merges such a
@@ -316,9 +316,10 @@ its interface specification allows.
   reads, 12 for the port's framing, which covers streams of about ten
   items), and the reads proof uses two contexts.
 - A residual block whose records are both cut short and hold an empty
-  listed sub-block can answer the walk's `RdoErrRecordEmpty` where the
-  reference model, which judges a block's coefficients only once its records
-  are complete, expects `RdoErrRecordOrder`. No test sends that case.
+  listed sub-block answers `RdoErrRecordEmpty`, as the interface
+  specification requires, but the reference model judges a block's
+  coefficients only once its records are complete and expects
+  `RdoErrRecordOrder`. No test sends that case.
 - The bin counters are exact only for streams in which no candidate fails;
   a failed candidate adds between none and all of its bins, as the interface
   specification allows.

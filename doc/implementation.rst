@@ -181,7 +181,12 @@ wall time of its target.
      - encoder
 
 In a unit layout the port delays of the constraints stand for the neighbor
-units, so a path between two units has 30 % of the cycle on each side. The top
+units. The maximum delays of 30 % of the cycle leave 70 % to each side of a
+path between two units, so the two halves of such a path can add up to more
+than one cycle, and only a layout that holds both units times it in one
+piece. For hold the budgets add up: an input may change 50 ps after the edge
+at the earliest, and every output is held at least that long (a minimum
+output delay of -50 ps), with the clocks of both sides taken as ideal. The top
 modules and ``slp_core`` hold the reset synchronizers, the wiring and some
 glue logic (about 400 cells in ``slp_core``). Only the whole-build layouts
 and their proofs cover them.

@@ -91,8 +91,11 @@ is an ``slp_fifo`` in flops. A larger one keeps its entries in
 ahead into a two-entry output stage, so one entry can leave in every cycle.
 An entry pushed into an empty buffer skips the RAM and is at the output in
 the next cycle, as in a flop buffer, so every latency below holds for both
-kinds. Sizes and macros are given in the microarchitecture document
-(section "Bus buffers").
+kinds. The count of a RAM buffer includes the entries in the RAM and in the
+read in flight. An entry written to the RAM while a read is in flight
+reaches the output stage only after its own read, so the output can be
+empty for a cycle while the count is not zero. Sizes and macros are given
+in the microarchitecture document (section "Bus buffers").
 
 The parameters ``RdUsed`` and ``WrUsed`` (one bit per stream, all set by
 default) mark the streams that a variant uses. ``slp_job`` clears
@@ -294,11 +297,13 @@ Write bursts
 
 A write burst is offered to the AW arbiter (round robin) only once all of
 its data is in its stream's buffer. The W engine sends the data of the
-bursts in AW order, from the cycle after each AW is loaded, so WVALID never
-waits on a producer. B responses may come back in any order between IDs. A
-B error (BRESP[1] set) raises ``bus_err_o.wr`` with the stream index and
-the burst's slot. ``BREADY`` is high in every cycle after reset, like
-``RREADY``.
+bursts in AW order, from the cycle after each AW is loaded. It loads a beat
+only when the buffer of the stream at the head of the order presents one,
+so WVALID never waits on a producer, but can stay low for one cycle while a
+counted beat is still read from a RAM buffer. B responses may come back in
+any order between IDs. A B error (BRESP[1] set) raises ``bus_err_o.wr``
+with the stream index and the burst's slot. ``BREADY`` is high in every
+cycle after reset, like ``RREADY``.
 
 ``wr_pending_o[k]`` is high while slot ``k`` has bytes in a write buffer or
 packer, a closed burst waiting for its AW, or a burst without its B. It is
@@ -446,7 +451,7 @@ Checks
      - every R beat belongs to an outstanding burst and finds buffer room
    * - ``issue_data_buffered``, ``issue_pop_owed``
      - a write burst is granted only with all of its data buffered, and W
-       takes only owed beats
+       takes only owed beats that its buffer presents
    * - ``snap_beat_not_stalled``
      - a saved-set beat of a held command is taken at once
    * - ``ram_fifo_count_sum``, ``ram_no_read_of_write``
@@ -523,6 +528,12 @@ falls idle, and by waiting for it as ``slp_job`` does.
      - every stream to the range that never answers with a 300-cycle limit,
        one report per open transaction at its limit plus one cycle; a drain
        that cannot finish; the same with the check disabled
+   * - slice tail
+     - 25 slice packets of 32 full beats and a 10-byte tail held back by 0
+       to 24 cycles, at 2 cycles of latency with every channel ready, so
+       that a tail's one-beat burst heads the W order while the tail is
+       still read from the RAM buffer (a probe of the buffer requires this
+       at least once)
 
 A run takes about 5 seconds in Verilator (``verilator --binary --assert
 --timing -Wno-fatal -f dv/unit/axi/files.f --top-module tb_axi``) and in the

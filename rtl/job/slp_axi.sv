@@ -283,6 +283,7 @@ module slp_axi
   logic [WrStreams-1:0][AxiLenW-1:0] aw_len;
   logic [WrStreams-1:0] aw_grant;
   logic [WrStreams-1:0][AxiDataW-1:0] w_data;
+  logic [WrStreams-1:0] w_valid;
   logic [AxiStrbW-1:0] slice_strb;
   logic [WrStreams-1:0] w_pop;
   logic [WrStreams-1:0] b_hit;
@@ -308,6 +309,7 @@ module slp_axi
       .aw_len_o   (aw_len[WrRecord]),
       .aw_grant_i (aw_grant[WrRecord]),
       .w_data_o   (w_data[WrRecord]),
+      .w_valid_o  (w_valid[WrRecord]),
       .w_pop_i    (w_pop[WrRecord]),
       .b_valid_i  (b_hit[WrRecord]),
       .b_slot_o   (b_slot[WrRecord]),
@@ -340,6 +342,7 @@ module slp_axi
       .aw_grant_i (aw_grant[WrSlice]),
       .w_data_o   (w_data[WrSlice]),
       .w_strb_o   (slice_strb),
+      .w_valid_o  (w_valid[WrSlice]),
       .w_pop_i    (w_pop[WrSlice]),
       .b_valid_i  (b_hit[WrSlice]),
       .b_slot_o   (b_slot[WrSlice]),
@@ -367,6 +370,7 @@ module slp_axi
       .aw_len_o    (aw_len[WrCmpl]),
       .aw_grant_i  (aw_grant[WrCmpl]),
       .w_data_o    (w_data[WrCmpl]),
+      .w_valid_o   (w_valid[WrCmpl]),
       .w_pop_i     (w_pop[WrCmpl]),
       .b_valid_i   (b_hit[WrCmpl]),
       .b_slot_o    (b_slot[WrCmpl]),
@@ -396,6 +400,7 @@ module slp_axi
       .aw_len_o      (aw_len[WrSnap]),
       .aw_grant_i    (aw_grant[WrSnap]),
       .w_data_o      (w_data[WrSnap]),
+      .w_valid_o     (w_valid[WrSnap]),
       .w_pop_i       (w_pop[WrSnap]),
       .b_valid_i     (b_hit[WrSnap]),
       .b_slot_o      (b_slot[WrSnap]),
@@ -526,21 +531,31 @@ module slp_axi
   logic [AxiLenW-1:0] w_beat_q;
   logic w_load;
   logic w_end;
+  logic w_head_valid;
+  logic [AxiDataW-1:0] w_data_sel;
 
-  assign w_load = order_valid && (!wvalid_q || axi_wready_i);
+  // A beat is loaded only once the head stream presents one. A RAM buffer counts a beat while
+  // it is still on its way to its output stage, so a burst can head the order a cycle before
+  // its next beat is there.
+  always_comb begin
+    w_head_valid = 1'b0;
+    w_data_sel   = '0;
+    for (int unsigned s = 0; s < WrStreams; s++) begin
+      if (order_head.stream == WrSelW'(s)) begin
+        w_head_valid = w_valid[s];
+        w_data_sel   = w_data[s];
+      end
+    end
+  end
+
+  assign w_load = order_valid && w_head_valid && (!wvalid_q || axi_wready_i);
   assign w_end = (w_beat_q == order_head.len);
   assign order_pop = w_load && w_end;
 
-  logic [AxiDataW-1:0] w_data_sel;
-
   always_comb begin
     w_pop = '0;
-    w_data_sel = '0;
     for (int unsigned s = 0; s < WrStreams; s++) begin
-      if (order_head.stream == WrSelW'(s)) begin
-        w_pop[s]   = w_load;
-        w_data_sel = w_data[s];
-      end
+      w_pop[s] = w_load && (order_head.stream == WrSelW'(s));
     end
   end
 

@@ -15,6 +15,7 @@ module slp_axi_wr_cmpl
     output logic [AxiLenW-1:0] aw_len_o,
     input logic aw_grant_i,
     output logic [AxiDataW-1:0] w_data_o,
+    output logic w_valid_o,
     input logic w_pop_i,
     input logic b_valid_i,
     output logic [SlotW-1:0] b_slot_o,
@@ -56,6 +57,7 @@ module slp_axi_wr_cmpl
   assign unused_cmd = {cmd_i.len, cmd_i.addr[4:0]};
   assign aw_len_o = AxiLenW'(CmplBeats - 1);
   assign w_data_o = beat_q ? data_q[AxiDataW+:AxiDataW] : data_q[AxiDataW-1:0];
+  assign w_valid_o = data_held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,7 +127,7 @@ module slp_axi_wr_cmpl
   assign idle_o = !cmd_held_q && !data_held_q && track_empty;
 
   `SLP_ASSERT(cmpl_grant_requested, aw_grant_i |-> aw_req_o)
-  `SLP_ASSERT(cmpl_pop_issued, w_pop_i |-> issued_q)
+  `SLP_ASSERT(cmpl_pop_issued, w_pop_i |-> issued_q && data_held_q)
   `SLP_ASSERT(cmpl_b_outstanding, b_valid_i |-> !track_empty && issued_q)
 
 endmodule

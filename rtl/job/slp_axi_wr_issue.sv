@@ -27,6 +27,7 @@ module slp_axi_wr_issue
     output logic [AxiLenW-1:0] aw_len_o,
     input logic aw_grant_i,
     output logic [DataW-1:0] w_data_o,
+    output logic w_valid_o,
     input logic w_pop_i,
     input logic b_valid_i,
     output logic [SlotW-1:0] b_slot_o,
@@ -132,8 +133,6 @@ module slp_axi_wr_issue
   end
 
   // data in arrival order; unissued data is cleared only once the owed W beats are gone
-  logic data_valid;
-
   slp_axi_fifo #(
       .Width(DataW),
       .Depth(BufDepth)
@@ -144,7 +143,7 @@ module slp_axi_wr_issue
       .push_valid_i(data_push_i),
       .push_ready_o(data_ready_o),
       .push_data_i (data_i),
-      .pop_valid_o (data_valid),
+      .pop_valid_o (w_valid_o),
       .pop_ready_i (w_pop_i),
       .pop_data_o  (w_data_o),
       .count_o     (data_count_o)
@@ -182,12 +181,12 @@ module slp_axi_wr_issue
 
   // a burst reported by the bus timeout no longer keeps the stream busy
   assign busy_o = queue_valid || (data_count_o != '0) || (owed_q != '0) || track_unexpired;
-  assign idle_o = !queue_valid && !data_valid && track_empty && (owed_q == '0);
+  assign idle_o = !queue_valid && !w_valid_o && track_empty && (owed_q == '0);
 
   `SLP_ASSERT(issue_grant_requested, aw_grant_i |-> aw_req_o)
   `SLP_ASSERT(issue_data_buffered,
               aw_grant_i |-> 32'(data_count_o) >= 32'(owed_q) + 32'(grant_beats))
-  `SLP_ASSERT(issue_pop_owed, w_pop_i |-> (owed_q != '0) && data_valid)
+  `SLP_ASSERT(issue_pop_owed, w_pop_i |-> (owed_q != '0) && w_valid_o)
   `SLP_ASSERT(issue_b_outstanding, b_valid_i |-> !track_empty)
   `SLP_ASSERT(issue_push_room, burst_push_i && !drain_i |-> !burst_full_o)
   `SLP_ASSERT(issue_no_page_cross, aw_req_o |-> 32'(aw_addr_o[11:4]) + 32'(aw_len_o) <= 255)

@@ -547,6 +547,19 @@ module tb_axi;
     return -1;
   endfunction
 
+  // white-box probe of the slice buffer: a slice burst heads the W order while the beat it
+  // needs is still on its way through the buffer's RAM
+  bit tail_watch = 1'b0;
+  int unsigned tail_waits = 0;
+
+  always @(negedge clk_i) begin
+    if (tail_watch && u_dut.order_valid && (u_dut.order_head.stream == 2'(WrSlice)) &&
+        !u_dut.u_wr_slice.u_issue.w_valid_o &&
+        (u_dut.u_wr_slice.u_issue.data_count_o != '0)) begin
+      tail_waits++;
+    end
+  end
+
   // the monitor samples at the falling edge, so it sees what the next rising edge takes
   logic [RdStreams-1:0] rd_cmd_hs;
   logic [WrStreams-1:0] wr_cmd_hs;
@@ -1736,6 +1749,51 @@ module tb_axi;
     $display("aw order: %p", aw_order);
   endtask
 
+  // Slice packets of 32 full beats and a 10-byte tail held back by 0 to 24 cycles. In some
+  // of them the tail goes into the RAM behind a read in flight while the burst before it is
+  // sent, and its one-beat burst heads the W order before the beat reaches the output.
+  task automatic slice_tail_phase();
+    localparam int unsigned FullBeats = 32;
+    localparam int unsigned TailBytes = 10;
+    localparam int unsigned GapMax = 24;
+    addr_t a;
+    logic [SlotW-1:0] slot;
+    mem_profile(2, 2, 0, 2, 100);
+    wait_cycles(3);
+    tail_waits = 0;
+    tail_watch = 1'b1;
+    for (int unsigned gap = 0; gap <= GapMax; gap++) begin
+      a = next_addr(1'b1, WrSlice, WrRegionBase + RegionSize * WrSlice,
+                    16 * FullBeats + TailBytes, 16);
+      slot = next_wr_slot(WrSlice);
+      send_wr_cmd(WrSlice, a, 16 * FullBeats + TailBytes + 100, slot);
+      for (int unsigned i = 0; i <= FullBeats; i++) begin
+        slp_byte_beat_t beat;
+        if (i == FullBeats) begin
+          wait_cycles(gap);
+        end
+        for (int k = 0; k < 4; k++) begin
+          beat.data[32*k+:32] = rnd();
+        end
+        beat.count = (i == FullBeats) ? 5'(TailBytes) : 5'd16;
+        beat.last = (i == FullBeats);
+        byte_beat = beat;
+        byte_valid = 1'b1;
+        do tick(); while (!byte_hs);
+        byte_valid = 1'b0;
+      end
+      wait_written(slot);
+    end
+    settle("slice tail");
+    tail_watch = 1'b0;
+    $display("slice tail: %0d cycles with a slice burst heading W and its buffer output empty",
+             tail_waits);
+    if (tail_waits == 0) begin
+      fail("slice tail: the buffer output was never empty under a waiting slice burst");
+    end
+    mem_profile(2, 40, 10, 100, 70);
+  endtask
+
   task automatic reset_phase();
     start_drivers();
     wait_cycles(urange(1500, 3000));
@@ -1889,6 +1947,7 @@ module tb_axi;
     hang_phase(0);
     random_phase("after hang", 6000);
     aw_order_phase();
+    slice_tail_phase();
 
     $display("packets %0d/%0d/%0d/%0d (%0d cut), write jobs verified %0d, completions %0d",
              packets[0], packets[1], packets[2], packets[3], cut_packets, jobs_verified,

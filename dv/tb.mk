@@ -69,6 +69,12 @@ TB_TESTS_enc += enc_term_value
 TB_TESTS_dec += wdog_skip_slice count_blocks count_terminates axi_error_pairs err_prefetch_unbegun \
 	err_stop_bit
 TB_TESTS_enc += wdog_skip_slice count_blocks count_terminates axi_error_pairs err_prefetch_unbegun
+TB_TESTS_enc += slice_beat_race
+TB_TESTS_enc += slice_beat_sweep
+TB_TESTS_enc += slice_burst_abort
+TB_TESTS_dec += record_beat_sweep
+TB_TESTS_dec += record_overflow_fit
+TB_TESTS_dec += record_overflow_sweep
 
 # the regular list runs a tenth of the corruption campaign; make corrupt runs all of it
 TB_ARGS_corrupt ?= +JOBS=100

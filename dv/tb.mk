@@ -69,6 +69,14 @@ TB_TESTS_enc += enc_term_value
 TB_TESTS_dec += wdog_skip_slice count_blocks count_terminates axi_error_pairs err_prefetch_unbegun \
 	err_stop_bit
 TB_TESTS_enc += wdog_skip_slice count_blocks count_terminates axi_error_pairs err_prefetch_unbegun
+TB_TESTS_dec += order_request_cut
+TB_TESTS_enc += order_request_cut
+TB_TESTS_dec += order_block_cut
+TB_TESTS_enc += order_block_cut
+TB_TESTS_enc += order_record_cut
+TB_TESTS_enc += order_record_count
+TB_TESTS_dec += order_random
+TB_TESTS_enc += order_random
 
 # the regular list runs a tenth of the corruption campaign; make corrupt runs all of it
 TB_ARGS_corrupt ?= +JOBS=100

@@ -75,6 +75,14 @@ TB_TESTS_enc += slice_burst_abort
 TB_TESTS_dec += record_beat_sweep
 TB_TESTS_dec += record_overflow_fit
 TB_TESTS_dec += record_overflow_sweep
+TB_TESTS_dec += order_request_cut
+TB_TESTS_enc += order_request_cut
+TB_TESTS_dec += order_block_cut
+TB_TESTS_enc += order_block_cut
+TB_TESTS_enc += order_record_cut
+TB_TESTS_enc += order_record_count
+TB_TESTS_dec += order_random
+TB_TESTS_enc += order_random
 
 # the regular list runs a tenth of the corruption campaign; make corrupt runs all of it
 TB_ARGS_corrupt ?= +JOBS=100

@@ -303,6 +303,9 @@ checks include the 512-byte alignment of the init address when
    * - ``err``, ``err_pos``, ``err_item``, ``err_block``
      - first error, its byte position as in the completion record, the
        index of the request that raised it and of the block (-1 for none)
+   * - ``err_bit``
+     - decoder: the slice data bits, after emulation-prevention removal,
+       consumed up to and including the step that failed
    * - ``not_run``, ``overflow``, ``bytes_needed``, ``unfinished``
      - completion flags; ``unfinished`` is set when the script ends while
        the job waits for its begin or runs
@@ -393,8 +396,11 @@ one in which an error occurred, so that block's index is
 ``block_count - 1`` (``err_block``). ``ctx_after_block`` and ``records``
 cover completed blocks only. The model checks the range in H.264 after each
 coefficient's sign and in H.265 once the level is complete, and the record
-capacity when a block ends. Positions and counts after an error may differ
-from the engine's by the bins between the cause and its detection.
+capacity when a block ends. Bin counts and word 2 of a failed job may differ
+from the engine's by the bins between the cause and its detection, but
+``err_pos`` may not. It covers the bits up to and including the failing step,
+which is the bin that completes the coefficient for a level out of range and
+the first excess one for a prefix that is too long.
 
 Decoder checks
 ~~~~~~~~~~~~~~

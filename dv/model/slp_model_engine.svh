@@ -480,6 +480,7 @@ class slp_model;
       end
     end else begin
       if (coder.failed) begin
+        res.err_bit = coder.err_bit;
         res.err_pos = consumed(coder.err_bit, nal_index, nal.size());
         res.stream_bytes = res.err_pos;
       end else begin

@@ -215,6 +215,7 @@ endclass
 class slp_result;
   slp_err_e err;
   int unsigned err_pos;
+  int unsigned err_bit;
   int err_item;
   int err_block;
   bit not_run;

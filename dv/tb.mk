@@ -69,6 +69,12 @@ TB_TESTS_enc += enc_term_value
 TB_TESTS_dec += wdog_skip_slice count_blocks count_terminates axi_error_pairs err_prefetch_unbegun \
 	err_stop_bit
 TB_TESTS_enc += wdog_skip_slice count_blocks count_terminates axi_error_pairs err_prefetch_unbegun
+TB_TESTS_dec += errpos_init
+TB_TESTS_dec += errpos_steps
+TB_TESTS_dec += wdog_block_budget
+TB_TESTS_enc += wdog_block_budget
+TB_TESTS_dec += wdog_block_random
+TB_TESTS_enc += wdog_block_random
 
 # the regular list runs a tenth of the corruption campaign; make corrupt runs all of it
 TB_ARGS_corrupt ?= +JOBS=100

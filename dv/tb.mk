@@ -83,6 +83,12 @@ TB_TESTS_enc += order_record_cut
 TB_TESTS_enc += order_record_count
 TB_TESTS_dec += order_random
 TB_TESTS_enc += order_random
+TB_TESTS_dec += errpos_init
+TB_TESTS_dec += errpos_steps
+TB_TESTS_dec += wdog_block_budget
+TB_TESTS_enc += wdog_block_budget
+TB_TESTS_dec += wdog_block_random
+TB_TESTS_enc += wdog_block_random
 
 # the regular list runs a tenth of the corruption campaign; make corrupt runs all of it
 TB_ARGS_corrupt ?= +JOBS=100

@@ -81,6 +81,12 @@ The units report to ``slp_core`` through these inputs:
    * - ``unit_err_i``
      - ``slp_err_ev_t`` per source, ``ErrSrcBits`` to ``ErrSrcHevc``
      - ``err_o`` of each unit, to ``slp_err``
+   * - ``unit_err_take_i``
+     - 1 bit per source, ``ErrSrcBits`` to ``ErrSrcHevc``
+     - the event of that source comes in the cycle in which the window
+       takes the bits of the failing step (``ev_take_i`` of ``slp_err``).
+       The decoder sets it for the engine and for ``err_take_o`` of the
+       H.265 walk, the encoder ties it low.
    * - ``stats_i``
      - ``slp_job_stats_t``
      - bin counters of the engine, block counter of the port and byte

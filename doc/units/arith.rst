@@ -151,7 +151,9 @@ its 9 bits are taken (a raw request has its result by then). The check is off
 after a terminate bin of 1 until the next initialization.
 ``ErrSliceUnderrun`` is reported when ``win_final_i`` is high and the
 initialization or a group's committed bins need more bits than the window
-holds. That request gets no result and consumes no bits.
+holds. That request gets no result. The engine takes every bit left in the
+window (``win_take_o`` in the cycle of ``err_o``), so that the window's byte
+position covers the whole slice data.
 
 ``err_o`` pulses once. The engine then delivers no results and holds
 ``req_ready_o`` low until ``abort_i``. While ``abort_i`` is high the engine

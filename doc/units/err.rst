@@ -21,6 +21,10 @@ Ports
      - in
      - one ``slp_err_ev_t`` per source, index ``ErrSrcJob`` to
        ``ErrSrcHevc``
+   * - ``ev_take_i[ErrSrcN-1:0]``
+     - in
+     - per source: its event comes in the cycle in which the bits of the
+       failing step are taken
    * - ``byte_pos_i``
      - in
      - byte position of the job, captured with the error
@@ -54,6 +58,16 @@ cycle *n* raises ``err_valid_o`` and ``abort_o`` in *n* + 1, with
 ``err_code_o`` and with ``err_pos_o`` equal to ``byte_pos_i`` of cycle *n*.
 They hold until the cycle after the next ``job_start_i``. Later events of
 the job are ignored.
+
+When the winning source has ``ev_take_i`` high, ``err_pos_o`` is
+``byte_pos_i`` of cycle *n* + 1 instead, passed through in *n* + 1 and held
+from *n* + 2. In the decoder the window applies a take at the end of its
+cycle, so only *n* + 1 shows the bits of the failing step, and the abort
+stops the window from *n* + 1 on. The decoder sets the flag for the engine
+(an underrun takes the rest of the window with its event, and no bits are
+taken after a range error) and for the result checks of the H.265 walk. The
+other sources raise their events after the take of the failing step, and
+the encoder sets no flag.
 
 When events come in the same cycle, the lowest source index wins, then the
 watchdog, then a host abort (``ErrHostAbort`` on source ``ErrSrcJob``). So a
@@ -99,6 +113,7 @@ Assertions cover a start only with ``job_active_i``, the error held with its
 code until the next start, no valid error with code ``ErrNone`` and no event
 with code ``ErrNone``. The unit test of ``slp_job`` exercises source priority
 (two units in one cycle, a unit error against a host abort in one cycle),
-the error position, the abort of the running job, the watchdog budget
+the error position (read a cycle later for a decoder event with
+``ev_take_i``), the abort of the running job, the watchdog budget
 (firing between the budget and the budget plus the abort latency) and the
 exclusion of wait cycles.

@@ -157,9 +157,11 @@ closes a sub-block in the cycle of its own error.
    * - coeff_abs_level_remaining
      - bypass groups of four. The commit table parses the sixteen patterns
        from the decoded state across level boundaries and stops where the
-       sub-block's last level ends. A ``CondOnes`` group follows each group
-       from its all-ones state. When a result is neither all ones nor the
-       end, the next group is formed from the decoded state one cycle later.
+       sub-block's last level ends, or after an 18th prefix one, so that
+       the engine takes no bit behind a failing prefix. A ``CondOnes`` group
+       follows each group from its all-ones state. When a result is neither
+       all ones nor the end, the next group is formed from the decoded state
+       one cycle later.
 
 The remaining-level parser counts prefix ones u, then reads r suffix bits if
 u is at most 3 and u - 3 + r bits otherwise. The level is (u << r) + suffix
@@ -233,7 +235,12 @@ Errors
 ~~~~~~
 
 The first error raises ``err_o`` for one cycle. The walk then issues no new
-request and writes no further record until ``abort_i``.
+request and writes no further record until ``abort_i``. The errors of the
+result side come in the cycle of the failing result, which is the cycle in
+which the engine takes the failing bins, and ``err_take_o`` is high with
+them. A level range error comes from the record stage once its sub-block is
+complete, after later bins may have been taken, and leaves ``err_take_o``
+low.
 
 .. list-table:: Decoder errors
    :header-rows: 1

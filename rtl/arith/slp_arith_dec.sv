@@ -394,6 +394,10 @@ module slp_arith_dec
         mode_q <= ModeHalt;
         live_q <= 1'b0;
         group_valid_q <= 1'b0;
+        // an underrun reads what is left, so the error position holds the last byte
+        if (err_d.code == ErrSliceUnderrun) begin
+          used_q <= TakeW'(window_avail);
+        end
       end else begin
         if (init_fire) begin
           mode_q   <= ModeRun;

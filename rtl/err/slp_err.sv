@@ -7,6 +7,7 @@ module slp_err
     input logic job_active_i,
     input logic job_end_i,
     input slp_err_ev_t [ErrSrcN-1:0] ev_i,
+    input logic [ErrSrcN-1:0] ev_take_i,
     input logic [31:0] byte_pos_i,
     input logic [31:0] wdog_base_i,
     input logic [31:0] wdog_per_byte_i,
@@ -35,6 +36,7 @@ module slp_err
   logic err_valid_q;
   slp_err_e err_code_q;
   logic [31:0] err_pos_q;
+  logic pos_follow_q;
 
   logic [ByteBudgetW-1:0] mcand_q;
   logic [LenW-1:0] mplier_q;
@@ -65,6 +67,7 @@ module slp_err
   logic host_abort;
   logic ev_any;
   slp_err_e ev_code;
+  logic ev_take;
   logic counting;
   logic over_budget;
 
@@ -73,36 +76,49 @@ module slp_err
     host_abort = ev_i[ErrSrcJob].valid && (ev_i[ErrSrcJob].code == ErrHostAbort);
     ev_any = host_abort || fire_q;
     ev_code = fire_q ? ErrWatchdog : host_abort ? ErrHostAbort : ErrNone;
+    ev_take = 1'b0;
     for (int i = ErrSrcN - 1; i >= 0; i--) begin
       if (ev_i[i].valid && !((i == ErrSrcJob) && host_abort)) begin
         ev_any  = 1'b1;
         ev_code = ev_i[i].code;
+        ev_take = ev_take_i[i];
       end
     end
   end
 
   // first error of the job
+  // An event with ev_take_i comes in the cycle in which the bits of the failing step are
+  // taken, so its position is read again in the next cycle. The abort stops the bit window
+  // from then on.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_code_q  <= ErrNone;
-      err_pos_q   <= '0;
+      err_valid_q  <= 1'b0;
+      err_code_q   <= ErrNone;
+      err_pos_q    <= '0;
+      pos_follow_q <= 1'b0;
     end else if (job_active_i && ev_any && (job_start_i || !err_valid_q)) begin
-      err_valid_q <= 1'b1;
-      err_code_q  <= ev_code;
+      err_valid_q  <= 1'b1;
+      err_code_q   <= ev_code;
       // an overflow is found at the end of the slice; its position is the first byte that did not fit
-      err_pos_q   <= (ev_code == ErrStreamOverflow) ? slice_len_i + 32'd1 : byte_pos_i;
+      err_pos_q    <= (ev_code == ErrStreamOverflow) ? slice_len_i + 32'd1 : byte_pos_i;
+      pos_follow_q <= ev_take;
     end else if (job_start_i) begin
-      err_valid_q <= 1'b0;
-      err_code_q  <= ErrNone;
-      err_pos_q   <= '0;
+      err_valid_q  <= 1'b0;
+      err_code_q   <= ErrNone;
+      err_pos_q    <= '0;
+      pos_follow_q <= 1'b0;
+    end else begin
+      if (pos_follow_q) begin
+        err_pos_q <= byte_pos_i;
+      end
+      pos_follow_q <= 1'b0;
     end
   end
 
   assign abort_o = err_valid_q;
   assign err_valid_o = err_valid_q;
   assign err_code_o = err_code_q;
-  assign err_pos_o = err_pos_q;
+  assign err_pos_o = pos_follow_q ? byte_pos_i : err_pos_q;
 
   // watchdog budget
   // The per-byte term is a shift-and-add product built one bit per cycle after job start, so the

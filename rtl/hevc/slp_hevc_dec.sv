@@ -25,6 +25,7 @@ module slp_hevc_dec
     output logic rec_valid_o,
     input logic rec_ready_i,
     output slp_err_ev_t err_o,
+    output logic err_take_o,
     output logic idle_o
 );
 
@@ -121,15 +122,19 @@ module slp_hevc_dec
       .idle_o           (rec_idle)
   );
 
-  // first error of the job, then everything stops until the abort
+  // first error of the job, then everything stops until the abort. A result check fires in
+  // the cycle in which the engine takes the failing bins, a range check of the record stage
+  // later.
   always_comb begin
     err_o = '0;
+    err_take_o = 1'b0;
     if (!halt_q) begin
       if (bad_req) begin
         err_o.valid = 1'b1;
         err_o.code  = ErrRequest;
       end else if (result_err.valid) begin
         err_o = result_err;
+        err_take_o = 1'b1;
       end else if (rec_err.valid) begin
         err_o = rec_err;
       end

@@ -882,7 +882,7 @@ package slp_hevc_pkg;
     slp_rem_raw_t raw;
     current = rem_fast_in(state, plan);
     for (int b = 0; b < 2; b++) begin
-      if (first + 3'(b) >= skip && !current.state.done) begin
+      if (first + 3'(b) >= skip && !current.state.done && !current.state.err) begin
         current = rem_fast_step(current, plan, pair[b], finished, raw);
       end
     end
@@ -946,7 +946,10 @@ package slp_hevc_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // commit counts of a bypass group of four whose first skip bins are signs
+  // commit counts of a bypass group of four whose first skip bins are signs. A group ends
+  // with the prefix one that makes the error, so that the engine takes no bit behind it. A
+  // group formed after the error is dropped or aborted, and still commits its bins because
+  // the engine takes no empty group.
   /* verilator lint_off UNUSEDSIGNAL */
   // the finished flag and raw value of each step serve the result side only
   function automatic void rem_group(input slp_rem_state_t state, input slp_rem_plan_t plan,
@@ -964,7 +967,7 @@ package slp_hevc_pkg;
       for (int b = 0; b < 4; b++) begin
         if (3'(b) < skip) begin
           used = used + 3'd1;
-        end else if (!current.state.done) begin
+        end else if (!current.state.done && !(current.state.err && !state.err)) begin
           used = used + 3'd1;
           current = rem_fast_step(current, plan, p[b], finished, raw);
         end
@@ -993,7 +996,7 @@ package slp_hevc_pkg;
       for (int b = 0; b < 4; b++) begin
         if (3'(b) < skip) begin
           used = used + 3'd1;
-        end else if (!current.done) begin
+        end else if (!current.done && !(current.err && !state.err)) begin
           used = used + 3'd1;
           current = rem_step(current, plan, p[b], finished, raw);
         end

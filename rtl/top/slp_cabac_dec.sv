@@ -78,6 +78,8 @@ module slp_cabac_dec
   // unit reports
   slp_unit_idle_t unit_idle;
   slp_err_ev_t [ErrSrcN-1:ErrSrcBits] err_ev;
+  logic [ErrSrcN-1:ErrSrcBits] err_take;
+  logic hevc_err_take;
   slp_job_stats_t stats;
   logic [31:0] byte_pos;
 
@@ -243,6 +245,7 @@ module slp_cabac_dec
       .sout_ready_o   (),
       .overflow_i     (1'b0),
       .unit_err_i     (err_ev),
+      .unit_err_take_i(err_take),
       .byte_pos_i     (byte_pos),
       .stats_i        (stats),
       .syn_wait_i     (wait_syn),
@@ -425,8 +428,18 @@ module slp_cabac_dec
       .rec_valid_o    (hevc_rec_valid),
       .rec_ready_i    (hevc_rec_ready),
       .err_o          (err_ev[ErrSrcHevc]),
+      .err_take_o     (hevc_err_take),
       .idle_o         (unit_idle.hevc)
   );
+
+  // Events that come in the cycle in which the engine takes the failing bits. The engine's
+  // underrun takes the rest of the window with its event, and nothing is taken after its
+  // range error, so every engine event qualifies.
+  always_comb begin
+    err_take = '0;
+    err_take[ErrSrcArith] = 1'b1;
+    err_take[ErrSrcHevc] = hevc_err_take;
+  end
 
   // record merge: one walk is active per job
   always_comb begin

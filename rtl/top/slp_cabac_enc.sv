@@ -232,6 +232,7 @@ module slp_cabac_enc
       .sout_ready_o   (sout_ready),
       .overflow_i     (overflow),
       .unit_err_i     (err_ev),
+      .unit_err_take_i('0),
       .byte_pos_i     (stats.stream_bytes),
       .stats_i        (stats),
       .syn_wait_i     (wait_syn),

@@ -29,6 +29,7 @@ module tb_job_eng
     output logic overflow_o,
     output slp_job_stats_t stats_o,
     output slp_err_ev_t [ErrSrcN-1:0] ev_o,
+    output logic [ErrSrcN-1:0] ev_take_o,
     output logic [31:0] byte_pos_o,
     output logic [15:0] blocks_o,
     output logic wait_o,
@@ -173,6 +174,7 @@ module tb_job_eng
       overflow_o <= 1'b0;
       stats_o <= '0;
       ev_o <= '0;
+      ev_take_o <= '0;
       byte_pos_o <= '0;
       blocks_o <= '0;
       wait_o <= 1'b0;
@@ -199,6 +201,7 @@ module tb_job_eng
       begin_o <= 1'b0;
       job_end_o <= 1'b0;
       ev_o <= '0;
+      ev_take_o <= '0;
       overflow_o <= 1'b0;
 
       // input packets: the job unit passes only the running job's own packet, and none of it
@@ -410,6 +413,12 @@ module tb_job_eng
             ev_o[plan.unit_err2_src] <= '{valid: 1'b1, code: plan.unit_err2};
           end
           drove[tag].err_pos = Encoder ? 32'(out_bytes) : 32'(in_bytes);
+          // an event in the cycle of its take: the position of the next cycle
+          ev_take_o[plan.unit_err_src] <= plan.unit_err_take;
+        end
+        if ((state == EngRun) && (plan.unit_err != ErrNone) && plan.unit_err_take &&
+            (cycle == plan.unit_err_cycle + 1)) begin
+          drove[tag].err_pos = 32'(in_bytes);
         end
 
         // snapshots: a wavefront set at a planned cycle, a dependent-slice set at the end

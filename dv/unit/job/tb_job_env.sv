@@ -162,6 +162,7 @@ module tb_job_env
   logic overflow;
   slp_err_ev_t job_err;
   slp_err_ev_t [ErrSrcN-1:0] model_ev;
+  logic [ErrSrcN-1:0] model_take;
   slp_err_ev_t [ErrSrcN-1:0] err_ev;
   logic err_valid;
   slp_err_e err_code;
@@ -305,6 +306,7 @@ module tb_job_env
       .job_active_i    (job_active),
       .job_end_i       (job_end),
       .ev_i            (err_ev),
+      .ev_take_i       (model_take),
       .byte_pos_i      (byte_pos),
       .wdog_base_i     (wdog_base),
       .wdog_per_byte_i (wdog_per_byte),
@@ -383,6 +385,7 @@ module tb_job_env
       .overflow_o       (overflow),
       .stats_o          (stats),
       .ev_o             (model_ev),
+      .ev_take_o        (model_take),
       .byte_pos_o       (byte_pos),
       .blocks_o         (blocks),
       .wait_o           (model_wait),
@@ -1228,6 +1231,7 @@ module tb_job_env
         j.plan.unit_err = ($urandom_range(1) == 1) ? ErrArithRange : ErrTrailing;
         j.plan.unit_err_src = $urandom_range(ErrSrcN - 1, 1);
         j.plan.unit_err_cycle = $urandom_range(30, 2);
+        j.plan.unit_err_take = !Encoder && ($urandom_range(1) == 1);
         if (j.plan.run_cycles < j.plan.unit_err_cycle + 5) begin
           j.plan.run_cycles = j.plan.unit_err_cycle + 5;
         end

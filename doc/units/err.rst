@@ -36,7 +36,8 @@ Ports
      - descriptor word 3 of the running job (``job_cfg.slice_len``)
    * - ``block_i``
      - in
-     - one-cycle pulse for every residual block of the job, also after the
+     - one-cycle pulse for every residual request of the job, in the first
+       cycle in which the request holds ``wait_i`` low, also after the
        port's block count has saturated
    * - ``wait_i``
      - in
@@ -87,7 +88,9 @@ No multiplier is used. From the start the per-byte term is built as a
 shift-and-add product, one bit of ``slice_len`` per cycle, so it is complete
 at most 32 cycles after the start (earlier when the high bits of the length
 are 0). The per-block term grows by ``WDOG_PER_BLOCK`` in the cycle after
-each ``block_i`` pulse. Both terms are kept as a low and a high half,
+each ``block_i`` pulse. The port pulses ``block_i`` when a residual request
+enters its queue, which is the first cycle counted for the block, rather than
+when the walk takes it. Both terms are kept as a low and a high half,
 and the carry out of the low half reaches the high half one cycle later, so
 that no adder is wider than 33 bits. The three terms are summed into a
 registered 65-bit budget in three cycles: the low halves of the two terms,
@@ -98,13 +101,14 @@ about 36 cycles fires late rather than early. The count saturates at 2^48 -
 1 cycles. The register values are read live, so they must not change while
 a job runs.
 
-The count is delayed by two cycles before the comparison, so that it meets
-the budget of the same cycle and the rule above holds exactly. The
-comparison is registered. A count that exceeds the budget in cycle *n*
-gives an ``ErrWatchdog`` event in *n* + 3 and ``err_valid_o`` in *n* + 4,
-with ``err_pos_o`` equal to ``byte_pos_i`` of *n* + 3. The event is raised
-only while the job is active, before its ``job_end_i`` and before its first
-error.
+A ``block_i`` pulse in cycle *n* reaches the budget in *n* + 4. The count is
+delayed by three cycles before the comparison, so that the count of the
+cycles before *n* meets the budget that holds every block pulsed before *n*,
+and the rule above holds exactly. The comparison is registered. A count
+that exceeds the budget in cycle *n* gives an ``ErrWatchdog`` event in
+*n* + 4 and ``err_valid_o`` in *n* + 5, with ``err_pos_o`` equal to
+``byte_pos_i`` of *n* + 4. The event is raised only while the job is active,
+before its ``job_end_i`` and before its first error.
 
 Checks
 ------

@@ -280,8 +280,10 @@ Outputs for the job unit
        with ``ErrRequest``; saturates at 65535 and is cleared by
        ``job_start_i``
    * - ``block_o``
-     - one-cycle pulse in the cycle in which ``blocks_o`` would count up,
-       also after it has saturated
+     - one-cycle pulse for every residual request of the job, in the cycle
+       after the request enters the residual queue (the first cycle in which
+       it holds ``wait_o`` low), or after it is rejected with ``ErrRequest``;
+       also after ``blocks_o`` has saturated
 
 Stall causes
 ------------

@@ -168,7 +168,9 @@ module slp_port_front
   logic [RobW-1:0] end_idx_q;
   logic [15:0] blocks_q;
   logic block_q;
+  logic block_bad;
   logic block_count;
+  logic block_enter;
   logic parser_abort;
 
   // snapshot copy
@@ -516,8 +518,12 @@ module slp_port_front
   assign hevc_bin_req_ready_o = walk_grant && is_hevc && bin_req_ready_i;
 
   // a residual request that fails its checks counts as a block
-  assign block_count = resid_pop ||
-      (err_d.valid && err_d.code == ErrRequest && in_req.op == SynResidual);
+  assign block_bad = err_d.valid && (err_d.code == ErrRequest) && (in_req.op == SynResidual);
+  assign block_count = resid_pop || block_bad;
+
+  // The watchdog counts a block from the cycle after it is queued, so its budget pulse goes
+  // out then rather than when the walk takes it.
+  assign block_enter = resid_push || block_bad;
 
   // state registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -558,7 +564,7 @@ module slp_port_front
         abort_seen_q <= 1'b0;
       end
 
-      block_q <= block_count && !job_start_i;
+      block_q <= block_enter && !job_start_i;
       if (job_start_i) begin
         resid_open_q <= '0;
         blocks_q <= '0;

@@ -31,7 +31,8 @@ module slp_err
   localparam int unsigned ByteHighW = ByteBudgetW - HalfW;
   localparam int unsigned BlockHighW = BlockBudgetW - HalfW;
   localparam int unsigned SumHighW = BudgetW - HalfW;
-  localparam int unsigned BudgetLag = 2;
+  localparam int unsigned SumLag = 3;
+  localparam int unsigned CountLag = 3;
 
   logic err_valid_q;
   slp_err_e err_code_q;
@@ -57,11 +58,11 @@ module slp_err
   logic [HalfW:0] total_low_q;
   logic [SumHighW-1:0] total_high_q;
   logic [BudgetW-1:0] budget_q;
-  logic [BudgetLag:0] product_done_q;
+  logic [SumLag-1:0] product_done_q;
 
   logic [ElapsedW-1:0] elapsed_q;
-  logic [BudgetLag-1:0][ElapsedW-1:0] elapsed_late_q;
-  logic [BudgetLag-1:0] counting_late_q;
+  logic [CountLag-1:0][ElapsedW-1:0] elapsed_late_q;
+  logic [CountLag-1:0] counting_late_q;
   logic fire_q;
 
   logic host_abort;
@@ -124,7 +125,9 @@ module slp_err
   // The per-byte term is a shift-and-add product built one bit per cycle after job start, so the
   // watchdog is armed only once the last partial product has reached budget_q. Every add is at
   // most 33 bits wide for timing: the accumulators pass the carry out of their low half on
-  // to the next cycle, and the budget sum takes three cycles. The count is delayed to match.
+  // to the next cycle, and the budget sum takes three cycles. A block pulse comes with the
+  // block's first counted cycle and reaches budget_q four cycles later, so the count is
+  // delayed by three cycles to meet the budget that holds its blocks.
   assign byte_low_add = (HalfW + 1)'(byte_low_q) +
       ((mplier_q != '0 && mplier_q[0]) ? (HalfW + 1)'(mcand_q[HalfW-1:0]) : '0);
   assign block_low_add = (HalfW + 1)'(block_low_q) +
@@ -199,14 +202,14 @@ module slp_err
           SumHighW'(sum_low_q[HalfW]) + SumHighW'(sum_carries_q[0]) + SumHighW'(sum_carries_q[1]);
 
       budget_q <= {total_high_q + SumHighW'(total_low_q[HalfW]), total_low_q[HalfW-1:0]};
-      product_done_q <= {product_done_q[BudgetLag-1:0], mplier_q == '0};
+      product_done_q <= {product_done_q[SumLag-2:0], mplier_q == '0};
     end
   end
 
   // elapsed job cycles, not counting waits
   assign counting = job_active_i && !job_end_i && !wait_i && !err_valid_q;
   assign over_budget = (budget_q[BudgetW-1:ElapsedW] == '0) &&
-      (elapsed_late_q[BudgetLag-1] > budget_q[ElapsedW-1:0]);
+      (elapsed_late_q[CountLag-1] > budget_q[ElapsedW-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,9 +226,9 @@ module slp_err
       if (counting && (elapsed_q != '1)) begin
         elapsed_q <= elapsed_q + 1'b1;
       end
-      elapsed_late_q <= {elapsed_late_q[BudgetLag-2:0], elapsed_q};
-      counting_late_q <= {counting_late_q[BudgetLag-2:0], counting};
-      fire_q <= product_done_q[BudgetLag] && counting_late_q[BudgetLag-1] && job_active_i &&
+      elapsed_late_q <= {elapsed_late_q[CountLag-2:0], elapsed_q};
+      counting_late_q <= {counting_late_q[CountLag-2:0], counting};
+      fire_q <= product_done_q[SumLag-1] && counting_late_q[CountLag-1] && job_active_i &&
           !job_end_i && !err_valid_q && over_budget && !fire_q;
     end
   end

@@ -75,6 +75,9 @@ module slp_test_repair_err;
 
   slp_tb_job failing_jobs[$];
 
+  // H.265 level range errors, whose position is checked as a bound
+  slp_tb_job bounded_jobs[$];
+
   // a decoder job on given bytes, failing as the model decodes them, with its error
   // position and block count checked
   function automatic slp_tb_job errpos_job(slp_job script, byte unsigned bytes[$]);
@@ -84,7 +87,13 @@ module slp_test_repair_err;
     job = tb_top.u_env.dec_job_bytes(script, bytes);
     job.check_mode = JobCode;
     job.expect_code = job.model_result.err;
-    job.check_err_pos = 1;
+
+    // The walk checks an H.265 level's range once its sub-block is complete, and the
+    // model as soon as the level is, so the engine's position may lie further on
+    // (reference model document, Positions and counts).
+    if (script.standard == StdHevc && job.model_result.err == ErrLevelRange)
+      bounded_jobs.push_back(job);
+    else job.check_err_pos = 1;
     check(job.model_result.err != ErrNone && !job.model_result.not_run, $sformatf(
           "test construction: the model decodes job %0d without an error", script.tag));
     failing_jobs.push_back(job);
@@ -526,8 +535,30 @@ module slp_test_repair_err;
     check(count == 8, $sformatf(
           "test construction: %0d scripts with an end_of_slice bin of 0", count));
     tb_top.u_env.finish_all();
+    check_bounded();
     show_positions();
   endtask
+
+  // an H.265 level range position covers the failing level's bits and stays in the slice
+  function automatic void check_bounded();
+    foreach (bounded_jobs[i]) begin
+      check(bounded_jobs[i].done, $sformatf("job %0d did not complete", bounded_jobs[i].tag()));
+      if (!bounded_jobs[i].done) continue;
+      check(bounded_jobs[i].got.err_pos >= bounded_jobs[i].model_result.err_pos &&
+                bounded_jobs[i].got.err_pos <= bounded_jobs[i].slice_len &&
+                bounded_jobs[i].got.blocks == bounded_jobs[i].model_result.block_count,
+            $sformatf(
+            "job %0d: level range error at byte %0d in block count %0d, expected byte %0d to %0d, count %0d",
+            bounded_jobs[i].tag(),
+            bounded_jobs[i].got.err_pos,
+            bounded_jobs[i].got.blocks,
+            bounded_jobs[i].model_result.err_pos,
+            bounded_jobs[i].slice_len,
+            bounded_jobs[i].model_result.block_count
+            ));
+    end
+    note($sformatf("%0d H.265 level range positions checked as a bound", bounded_jobs.size()));
+  endfunction
 
   task automatic wdog_registers(logic [31:0] base, logic [31:0] per_byte, logic [31:0] per_block);
     tb_top.u_env.reg_write(RegWdogBase, base);

@@ -672,7 +672,9 @@ Completion records of 32 bytes go to ``CMPL_BASE + 32 * CMPL_HEAD[3:0]``.
        needed when the overflow flag is set
    * - 3
      - 
-     - record bytes written (decoder) or read (encoder)
+     - record bytes written (decoder) or read (encoder). After a record
+       error the encoder count can include beats of later blocks that the
+       engine read ahead before it found the error
    * - 4
      - 
      - regular bins

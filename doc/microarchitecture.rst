@@ -502,9 +502,13 @@ other cycles. A bus timeout sets the sticky bus hang status at once, and the
 job unit completes the job without waiting for the engine to become idle,
 because the lost transaction never returns; later jobs still run until the host resets the engine.
 
-Each unit reports ``slp_err_ev_t`` events for its own checks. ``slp_err``
-keeps the first error of the running job with ``byte_pos_i`` and the block
-count, and ``slp_job`` writes them into the completion record. The bin
+Each unit reports ``slp_err_ev_t`` events for its own checks. The port and
+the walks raise an error of a request only once every request ahead of it
+has been carried out, so the abort that follows cuts no earlier request (the
+H.265 encoder walk, which reads records ahead, holds its error until the
+blocks ahead of the failing one are done). ``slp_err`` keeps the first error
+of the running job with ``byte_pos_i`` and the block count, and ``slp_job``
+writes them into the completion record. The bin
 counters of the engine, the block counter of the port and the byte counter
 of the window clear at ``job_start_i`` and are read by ``slp_job`` when the
 job ends.

@@ -295,10 +295,10 @@ forms one item per step. It reads a block in four states:
 The bitmap is counted in bytes that are registered before their sum,
 because the equivalence proof of the routed netlist does not end on a 64-bit
 count and compare in one cycle. The scan ordering needs the second cycle in
-any case, so the split adds no cycle to a block. A header error is raised in
+any case, so the split adds no cycle to a block. A header error is found in
 the cycle after the header beat is taken, before any item of its block is
 formed. The reader also holds the walk's halt: its own first error, an
-error of the preparation stage, or a beat with ``err`` stops every stage
+error of the preparation stage, or a beat with ``err`` stops the reader
 until ``abort_i`` or ``job_start_i``. The queue of sub-block counts holds
 four blocks and is answered in order with ``done_valid_o``.
 
@@ -329,9 +329,10 @@ error of that block can follow. It precedes the block's ``done_valid_o``.
 Two parameters serve ``slp_rdo``, which charges every block to the candidate
 it belongs to. With ``BlockGroups`` set, a regular pair never joins the last
 bin of a block (a significance flag of an unlisted sub-block 0) to the first
-bin of the next block. With ``DrainOnHalt`` set, the halt stops the record
-reader and the preparation stage only, and the emit stage goes on issuing the
-items that passed their checks. The CABAC encoder leaves both cleared.
+bin of the next block. With ``DrainOnHalt`` set, an error is raised on
+``err_o`` as soon as it is found, the halt stops the preparation stage as
+well, and the emit stage goes on issuing the items that passed their checks.
+The CABAC encoder leaves both cleared.
 
 .. list-table:: Encoder input errors
    :header-rows: 1
@@ -356,8 +357,21 @@ items that passed their checks. The CABAC encoder leaves both cleared.
 
 Reserved header fields and ``blk_idx`` are not checked. A beat with ``err``
 set is not taken, because the job has already been charged with the bus
-error and its abort follows. Bins of sub-blocks before a bad sub-block may
-already have been issued.
+error and its abort follows.
+
+The record reader runs ahead of the block whose bins are issued, so an error
+is usually found while earlier blocks are still in the later stages. Without
+``DrainOnHalt`` the walk holds the error and raises it on ``err_o`` once
+every item formed before it has been issued, so the blocks ahead of the
+failing one are done before the abort arrives. Until then the reader forms
+no item, while the preparation and emit stages go on with the items they
+hold. Bins of sub-blocks of the failing block before the bad one may
+therefore be issued, but its last bin never is. The reader may also have
+taken record beats of later blocks, which completion word 3 counts. A check
+of the preparation stage that fails in this time concerns an earlier item
+and replaces the reader's error, except a sign parity error in the same
+block, because the sign parity of a block is judged after all of its records
+have been read.
 
 Abort and reset
 ---------------
@@ -396,8 +410,10 @@ and last positions 3 and 4 apart with both parities, a full 4x4 block, a
 lone DC, an inferred DC and an empty sub-block 0. Error jobs cover an 18-one
 prefix, levels of 32769, 32768 and -32769, a bad request, and on the encoder
 a wrong tag, a wrong ``sb_count``, an empty listed sub-block, an underrun, a
-sign parity violation and a bad magic. Aborts and a reset in mid-job are
-each followed by a clean job.
+sign parity violation and a bad magic. Encoder jobs with a bad magic, an
+empty listed sub-block or an underrun in the last of two to five blocks must
+raise the error only after every block ahead of it is done. Aborts and a
+reset in mid-job are each followed by a clean job.
 
 With a two-cycle result latency and no backpressure, on 16x16 and 32x32
 luma blocks, the walks reach these rates (seed 1):

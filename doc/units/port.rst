@@ -150,9 +150,10 @@ these cases. The job then fails as after any error.
 * A begin request while a job runs. That job fails, and the begin is then
   handled as usual once the job has ended.
 
-A rejected residual request waits until the residual queue is empty, so
-that ``blocks_o`` names it. ``ErrTermValue`` is described under Job end. The
-port reports each error once, as a one-cycle ``err_o``.
+A rejected request and a begin inside a job wait in the input queue as a
+``SynAbort`` does (see Errors and abort), so every earlier request keeps its
+own result. ``ErrTermValue`` is described under Job end. The port reports
+each error once, as a one-cycle ``err_o``.
 
 Job start
 ---------
@@ -233,14 +234,21 @@ the job. Every later request up to the next begin is answered
 high for at least one cycle and ``eng_idle_i`` is high. ``abort_i`` is ignored
 outside a running job.
 
-A ``SynAbort`` request waits in the input queue until the reorder buffer is
-empty, ``walk_idle_i`` is high and ``eng_init_i`` is low. The requests
-before it are thus answered with their own results, the records of their
-blocks have left the walk, which drops any record still queued on the abort
-that follows, and the error position includes the initial bits of the
-decoder engine.
-``ErrParserAbort`` then owes nothing, so the abort is answered ``RspOk`` and
-only the later requests of the job are answered ``RspAborted``.
+The port raises its own errors only once no request ahead of the failing
+one is owed:
+
+* ``ErrRequest`` and ``ErrParserAbort`` wait in the input queue until the
+  reorder buffer is empty, ``walk_idle_i`` is high and ``eng_init_i`` is
+  low. The requests before them are thus answered with their own results,
+  the records of their blocks have left the walk, and the error position
+  includes the initial bits of the decoder engine.
+* ``ErrTermValue`` and ``ErrSnapshotInvalid`` wait until no block is open
+  and every own engine request has its result.
+
+The walks likewise raise an error of a block only once every block ahead of
+it is done. A ``SynAbort`` owes nothing when it ends the job, so it is
+answered ``RspOk`` and only the later requests of the job are answered
+``RspAborted``.
 
 Soft reset
 ----------
@@ -276,12 +284,14 @@ Outputs for the job unit
      - the watchdog does not count this cycle: no residual block is queued
        or being walked, or a response is held by ``syn_rsp_ready_i`` low
    * - ``blocks_o``
-     - residual requests of the job taken by the walk, plus one rejected
-       with ``ErrRequest``; saturates at 65535 and is cleared by
-       ``job_start_i``
+     - residual blocks of the job carried out: those done, one rejected
+       with ``ErrRequest``, and one taken by the walk and not done when
+       ``abort_i`` rises, if the walk held the engine in the cycle before
+       (a decoder walk gets the engine only after the results of earlier
+       own requests); saturates at 65535 and is cleared by ``job_start_i``
    * - ``block_o``
-     - one-cycle pulse in the cycle in which ``blocks_o`` would count up,
-       also after it has saturated
+     - one-cycle pulse when the walk takes a residual request or one is
+       rejected with ``ErrRequest``, which the watchdog budget counts
 
 Stall causes
 ------------
@@ -366,10 +376,12 @@ every channel and random result latency. It covers clean jobs of both
 standards, mismatched begins, parser aborts, rejected residual requests,
 ``TermMustEnd`` of 0, host aborts at random times, walk errors, trailing
 errors, early begins, rejected op codes, a drain with requests in flight
-and a reset followed by requests. The drain starts with the last job running,
-in its ``begin_o`` cycle (the sequencer then withholds ``job_start_i``) or in
-its ``job_start_i`` cycle, chosen by the seed. The test checks that no request
-is accepted during the drain and that ``idle_o`` stays low while a response
+and a reset followed by requests. Requests ahead of a rejected request, an
+early begin or a snapshot of a disabled kind must keep their own results.
+The drain starts with the last job running, in its ``begin_o`` cycle (the
+sequencer then withholds ``job_start_i``) or in its ``job_start_i`` cycle,
+chosen by the seed. The test checks that no request is accepted during the
+drain and that ``idle_o`` stays low while a response
 is owed. Expected responses come from the test's own job scripts. The
 engine's window and initialization flags and the job unit's memory wait are
 driven at random, and the stall cause is checked against the priority above

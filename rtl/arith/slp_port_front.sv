@@ -168,7 +168,14 @@ module slp_port_front
   logic [RobW-1:0] end_idx_q;
   logic [15:0] blocks_q;
   logic block_q;
-  logic block_count;
+  logic block_taken;
+  logic block_rejected;
+  logic block_done;
+  logic block_failed;
+  logic [1:0] block_count;
+  logic [16:0] blocks_sum;
+  logic [ResidDepth:0] walk_held;
+  logic walk_ok_q;
   logic parser_abort;
 
   // snapshot copy
@@ -209,6 +216,7 @@ module slp_port_front
   logic walk_done_cbf;
   logic [SbCountW-1:0] walk_done_sb_count;
   logic is_hevc;
+  logic ordered;
   logic req_bad;
   logic bin_op;
   logic [4:0] bin_total;
@@ -224,6 +232,7 @@ module slp_port_front
 
   assign is_hevc = (job_cfg_i.standard == StdHevc);
   assign running = (state_q == JobRunning);
+  assign ordered = rob_empty && walk_idle_i && !eng_init_i;
 
   // abort, own error or drain ends every owed response of the job. A SynAbort is taken only
   // when nothing is owed and must keep its RspOk, so it does not kill.
@@ -317,26 +326,23 @@ module slp_port_front
 
         JobRunning: begin
           if (hold_i || !snap_idle) begin
-          end else if (in_req.op == SynBegin) begin
-            // a begin inside a running job fails that job, then starts as usual
-            err_d = '{valid: 1'b1, code: ErrRequest};
-          end else if (in_req.op == SynAbort) begin
-            // every earlier request is answered, the walk has handed on its records and the
-            // engine has read its initial bits first, so the job ends after the last block's
-            // records and the error position counts the bits read
-            if (rob_empty && walk_idle_i && !eng_init_i) begin
-              in_pop = 1'b1;
-              rob_push = 1'b1;
-              rob_push_entry.status = RspOk;
-              parser_abort = 1'b1;
-              err_d = '{valid: 1'b1, code: ErrParserAbort};
-            end
-          end else if (req_bad) begin
-            // wait for the residual queue to empty so the block count names this request
-            if (rob_free && (in_req.op != SynResidual || !resid_valid)) begin
-              in_pop = 1'b1;
-              rob_push = 1'b1;
-              err_d = '{valid: 1'b1, code: ErrRequest};
+          end else if (in_req.op == SynBegin || in_req.op == SynAbort || req_bad) begin
+            // Every earlier request is answered, the walk has handed on its records and the
+            // engine has read its initial bits first, so the kill cuts no earlier request and
+            // the error position counts the bits read. A begin fails the job and then starts
+            // as usual.
+            if (ordered) begin
+              if (in_req.op == SynAbort) begin
+                in_pop = 1'b1;
+                rob_push = 1'b1;
+                rob_push_entry.status = RspOk;
+                parser_abort = 1'b1;
+                err_d = '{valid: 1'b1, code: ErrParserAbort};
+              end else begin
+                in_pop = in_req.op != SynBegin;
+                rob_push = in_req.op != SynBegin;
+                err_d = '{valid: 1'b1, code: ErrRequest};
+              end
             end
           end else if (bad_term_i) begin
             if (rob_free && resid_open_q == '0) begin
@@ -515,9 +521,20 @@ module slp_port_front
   assign avc_bin_req_ready_o = walk_grant && !is_hevc && bin_req_ready_i;
   assign hevc_bin_req_ready_o = walk_grant && is_hevc && bin_req_ready_i;
 
-  // a residual request that fails its checks counts as a block
-  assign block_count = resid_pop ||
-      (err_d.valid && err_d.code == ErrRequest && in_req.op == SynResidual);
+  // the watchdog budget grows when the walk takes a block or one fails its checks
+  assign block_rejected = err_d.valid && err_d.code == ErrRequest && in_req.op == SynResidual;
+  assign block_taken = resid_pop || block_rejected;
+
+  // Word 6 counts the blocks carried out: those done, one rejected, and the block held by the
+  // walk when an abort ends the job. A decoder walk gets the engine only once the results of
+  // earlier own requests are in, so the walk_ok of the cycle before the abort tells a failing
+  // own request from a failing block.
+  assign block_done = walk_done && resid_open_q != '0 && running;
+  assign walk_held = resid_open_q - (ResidDepth + 1)'(resid_count);
+  assign block_failed = abort_i && !drain_i && walk_ok_q &&
+      (walk_held > (ResidDepth + 1)'(block_done));
+  assign block_count = 2'(block_done) + 2'(block_rejected) + 2'(block_failed);
+  assign blocks_sum = 17'(blocks_q) + 17'(block_count);
 
   // state registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -531,6 +548,7 @@ module slp_port_front
       end_idx_q <= '0;
       blocks_q <= '0;
       block_q <= 1'b0;
+      walk_ok_q <= 1'b0;
       more_groups_q <= 1'b0;
       bins_left_q <= '0;
       resid_open_q <= '0;
@@ -558,7 +576,8 @@ module slp_port_front
         abort_seen_q <= 1'b0;
       end
 
-      block_q <= block_count && !job_start_i;
+      walk_ok_q <= walk_ok_i;
+      block_q   <= block_taken && !job_start_i;
       if (job_start_i) begin
         resid_open_q <= '0;
         blocks_q <= '0;
@@ -568,11 +587,9 @@ module slp_port_front
           resid_open_q <= '0;
         end else begin
           resid_open_q <= resid_open_q + (ResidDepth + 1)'(resid_push) -
-              (ResidDepth + 1)'(walk_done && resid_open_q != '0 && running);
+              (ResidDepth + 1)'(block_done);
         end
-        if (block_count && (blocks_q != '1)) begin
-          blocks_q <= blocks_q + 16'd1;
-        end
+        blocks_q <= blocks_sum[16] ? '1 : blocks_sum[15:0];
         if (unit_valid_o && unit_ready_i) begin
           unit_seen_q <= 1'b1;
         end

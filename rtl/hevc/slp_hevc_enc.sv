@@ -41,41 +41,51 @@ module slp_hevc_enc
   logic prep_valid;
   logic prep_ready;
   slp_err_ev_t prep_err;
+  logic prep_err_last;
+  logic prep_halt;
   logic read_idle;
   logic prep_idle;
   logic emit_idle;
-  logic emit_halt;
 
   assign flush = abort_i || job_start_i;
 
-  slp_hevc_enc_read u_read (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .job_start_i    (job_start_i),
-      .sign_hiding_i  (job_cfg_i.sign_hiding),
-      .abort_i        (abort_i),
-      .resid_i        (resid_i),
-      .resid_valid_i  (resid_valid_i),
-      .resid_ready_o  (resid_ready_o),
-      .rin_i          (rin_i),
-      .rin_valid_i    (rin_valid_i),
-      .rin_ready_o    (rin_ready_o),
-      .item_o         (item),
-      .item_valid_o   (item_valid),
-      .item_ready_i   (item_ready),
-      .stage_err_i    (prep_err),
-      .block_done_i   (done_valid_o),
-      .done_sb_count_o(done_sb_count_o),
-      .halt_o         (halt),
-      .err_o          (err_o),
-      .idle_o         (read_idle)
+  // Without DrainOnHalt a walk error waits until the items formed before it have been issued,
+  // so the blocks ahead of the failing one finish. With it the error is raised at once, the
+  // preparation stage stops, and the emit stage issues only the items that passed their checks.
+  slp_hevc_enc_read #(
+      .InOrder(!DrainOnHalt)
+  ) u_read (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .job_start_i     (job_start_i),
+      .sign_hiding_i   (job_cfg_i.sign_hiding),
+      .abort_i         (abort_i),
+      .resid_i         (resid_i),
+      .resid_valid_i   (resid_valid_i),
+      .resid_ready_o   (resid_ready_o),
+      .rin_i           (rin_i),
+      .rin_valid_i     (rin_valid_i),
+      .rin_ready_o     (rin_ready_o),
+      .item_o          (item),
+      .item_valid_o    (item_valid),
+      .item_ready_i    (item_ready),
+      .stage_err_i     (prep_err),
+      .stage_err_last_i(prep_err_last),
+      .stages_idle_i   (prep_idle && emit_idle),
+      .block_done_i    (done_valid_o),
+      .done_sb_count_o (done_sb_count_o),
+      .halt_o          (halt),
+      .err_o           (err_o),
+      .idle_o          (read_idle)
   );
+
+  assign prep_halt = halt && DrainOnHalt;
 
   slp_hevc_enc_prep u_prep (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (flush),
-      .halt_i      (halt),
+      .halt_i      (prep_halt),
       .item_i      (item),
       .item_valid_i(item_valid),
       .item_ready_o(item_ready),
@@ -83,13 +93,10 @@ module slp_hevc_enc
       .prep_valid_o(prep_valid),
       .prep_ready_i(prep_ready),
       .err_o       (prep_err),
+      .err_last_o  (prep_err_last),
       .checked_o   (checked_o),
       .idle_o      (prep_idle)
   );
-
-  // With DrainOnHalt the bin stage keeps issuing the items that passed their checks after an
-  // error, so a caller can let the blocks ahead of the failed one finish before it aborts.
-  assign emit_halt = halt && !DrainOnHalt;
 
   slp_hevc_enc_emit #(
       .BlockGroups(BlockGroups)
@@ -97,7 +104,6 @@ module slp_hevc_enc
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (flush),
-      .halt_i         (emit_halt),
       .prep_i         (prep),
       .prep_valid_i   (prep_valid),
       .prep_ready_o   (prep_ready),

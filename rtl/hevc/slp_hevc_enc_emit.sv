@@ -7,7 +7,6 @@ module slp_hevc_enc_emit
     input logic clk_i,
     input logic rst_ni,
     input logic flush_i,
-    input logic halt_i,
     input slp_hevc_prep_t prep_i,
     input logic prep_valid_i,
     output logic prep_ready_o,
@@ -149,8 +148,8 @@ module slp_hevc_enc_emit
   logic out_load;
 
   // take the prepared item once each
-  assign walk_take = prep_valid_i && !walk_taken_q && (!walk_valid_q || walk_left == '0) && !halt_i;
-  assign builder_take = prep_valid_i && !builder_taken_q && (builder_q == BuildIdle) && !halt_i;
+  assign walk_take = prep_valid_i && !walk_taken_q && (!walk_valid_q || walk_left == '0);
+  assign builder_take = prep_valid_i && !builder_taken_q && (builder_q == BuildIdle);
   assign prep_ready_o = (walk_taken_q || walk_take) && (builder_taken_q || builder_take);
 
   // bin counts and neighbours of an item
@@ -261,7 +260,7 @@ module slp_hevc_enc_emit
   // two bins when two are left and two slots are free
   always_comb begin
     walk_push = '0;
-    if (walk_valid_q && walk_left != '0 && !halt_i) begin
+    if (walk_valid_q && walk_left != '0) begin
       if (walk_left >= 6'd2 && regular_count_q + 4'd2 <= 4'(RegularDepth) + 4'(regular_pop)) begin
         walk_push = 2'd2;
       end else if (regular_count_q + 4'd1 <= 4'(RegularDepth) + 4'(regular_pop)) begin
@@ -387,7 +386,7 @@ module slp_hevc_enc_emit
     second_rice = rice_next(rice_q, builder_item_q.level[first_rank]);
     suffix_len = 5'(builder_item_q.x_sfx_len) + 5'(builder_item_q.y_sfx_len);
 
-    if (!halt_i && (!piece_valid_q || piece_take)) begin
+    if (!piece_valid_q || piece_take) begin
       case (builder_q)
         BuildSuffix: begin
           builder_issue = 1'b1;
@@ -521,7 +520,7 @@ module slp_hevc_enc_emit
   end
 
   // both strings of a step join the buffer together; the segment closes with its last string
-  assign strings_take = strings_valid_q && !halt_i &&
+  assign strings_take = strings_valid_q &&
       (7'(BufferW) - buffer_count_q >= 7'(strings_q.len0) + 7'(strings_q.len1)) &&
       (!strings_q.segment_end || segment_ready);
   assign join0_len = strings_take ? strings_q.len0 : '0;
@@ -589,7 +588,7 @@ module slp_hevc_enc_emit
     pair = 1'b0;
     segment_left = '0;
     bypass_count = '0;
-    out_load = !halt_i && (!out_valid_q || bin_req_ready_i);
+    out_load = !out_valid_q || bin_req_ready_i;
     if (!bypass_mode_q) begin
       if (regular_count_q != '0) begin
         // The last sig flag of a block with an empty DC sub-block can pair with the next block's

@@ -13,6 +13,7 @@ module slp_hevc_enc_prep
     output logic prep_valid_o,
     input logic prep_ready_i,
     output slp_err_ev_t err_o,
+    output logic err_last_o,
     output logic checked_o,
     output logic idle_o
 );
@@ -216,6 +217,7 @@ module slp_hevc_enc_prep
   assign prep_valid_o = prep_valid_q;
   assign err_o.valid = rank_move && record_bad && !failed_q;
   assign err_o.code = record_code;
+  assign err_last_o = rank_item_q.blk_end;
 
   // last item of a block through every record check
   assign checked_o = rank_move && rank_item_q.blk_end && !record_bad && !failed_q && !halt_i &&

@@ -1,7 +1,9 @@
 module slp_hevc_enc_read
   import slp_pkg::*;
   import slp_hevc_pkg::*;
-(
+#(
+    parameter bit InOrder = 1'b1
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic job_start_i,
@@ -17,6 +19,8 @@ module slp_hevc_enc_read
     output logic item_valid_o,
     input logic item_ready_i,
     input slp_err_ev_t stage_err_i,
+    input logic stage_err_last_i,
+    input logic stages_idle_i,
     input logic block_done_i,
     output logic [SbCountW-1:0] done_sb_count_o,
     output logic halt_o,
@@ -82,6 +86,9 @@ module slp_hevc_enc_read
 
   logic read_err;
   slp_err_e read_code;
+  logic stage_first;
+  logic held_valid_q;
+  slp_err_e held_code_q;
   logic done_count_push;
   logic done_count_valid;
   logic [2:0] done_count_level;
@@ -302,7 +309,7 @@ module slp_hevc_enc_read
         default: state_q <= ReadIdle;
       endcase
 
-      // an abort or an error stops the walk, and the job unit drops the rest of the packet
+      // an abort or an error stops the reader, and the job unit drops the rest of the packet
       if (read_err || stage_err_i.valid || (take_beat && rin_i.err)) begin
         halt_q <= 1'b1;
       end
@@ -351,9 +358,36 @@ module slp_hevc_enc_read
   // the room was reserved when the header beat was taken
   assign done_count_push = (state_q == ReadCheck) && !halt_q && !abort_i && !header_bad;
 
+  // In order, an error waits until every item formed before it has been issued, so the
+  // blocks ahead of the failing one are done before the abort. A check of the preparation
+  // stage fails an item formed before the reader's own error. It comes first when that item
+  // ends a block or one follows it, and otherwise, in the same block, only if the sub-block
+  // is empty, because the sign parity is judged after the whole record has been read.
+  assign stage_first = stage_err_i.valid &&
+      (!(held_valid_q || read_err) || stage_err_last_i || (item_valid_q && item_q.blk_end) ||
+       stage_err_i.code == ErrRecordEmpty);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      held_code_q  <= ErrNone;
+    end else if (abort_i || job_start_i || err_o.valid) begin
+      held_valid_q <= 1'b0;
+    end else if (InOrder && stage_first) begin
+      held_valid_q <= 1'b1;
+      held_code_q  <= stage_err_i.code;
+    end else if (InOrder && read_err && !held_valid_q) begin
+      held_valid_q <= 1'b1;
+      held_code_q  <= read_code;
+    end
+  end
+
   always_comb begin
     err_o = '0;
-    if (read_err) begin
+    if (InOrder) begin
+      err_o.valid = held_valid_q && !item_valid_q && stages_idle_i;
+      err_o.code  = held_code_q;
+    end else if (read_err) begin
       err_o.valid = 1'b1;
       err_o.code  = read_code;
     end else if (stage_err_i.valid && !halt_q) begin
@@ -364,6 +398,7 @@ module slp_hevc_enc_read
   assign idle_o = (state_q == ReadIdle || halt_q) && !pending_valid_q && !item_valid_q;
 
   `SLP_ASSERT(count_push_room, done_count_push |-> done_count_room)
+  `SLP_ASSERT(error_held_halts, held_valid_q |-> halt_q)
   `SLP_ASSERT(count_for_done, block_done_i |-> done_count_valid && done_count_level != '0)
   `SLP_ASSERT(item_hold,
               item_valid_q && !item_ready_i && !abort_i && !job_start_i |=> item_valid_q && $stable

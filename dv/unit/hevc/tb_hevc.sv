@@ -642,6 +642,79 @@ module tb_hevc;
     $display("%s: %s", name, (errors == errors_before) ? "ok" : "failed");
   endtask
 
+  // A record error in the last of several blocks. The reader finds it while the blocks
+  // ahead still issue their bins, and they must all be done before the error is raised.
+  task automatic run_enc_err_late(string name, ref tb_block_t blks[$], input int code,
+                                  input int fault);
+    longint start;
+    int errors_before;
+    int at;
+    int tail_bins;
+    tb_block_t head[$];
+    tb_block_t last[$];
+    slp_rec_hdr_t hdr;
+    errors_before = errors;
+    start_enc_job(0);
+    e_ref.delete();
+    rin_q.delete();
+    rin_last_q.delete();
+    e_exp_done.delete();
+    e_err_seen.delete();
+    head = blks[0:blks.size()-2];
+    last.push_back(blks[blks.size()-1]);
+    load_enc(head, 0);
+    at = rin_q.size();
+    tail_bins = e_ref.size();
+    load_enc(last, 0);
+    tail_bins = e_ref.size() - tail_bins;
+    rin_last_q[at-1] = 0;
+    void'(e_exp_done.pop_back());
+    case (fault)
+      0: begin
+        hdr = slp_rec_hdr_t'(rin_q[at]);
+        hdr.magic = 4'hC;
+        rin_q[at] = tb_beat_t'(hdr);
+      end
+      1: begin
+        rin_q[at+1] = '0;
+        rin_q[at+2] = '0;
+      end
+      default: begin
+        while (rin_q.size() > at) begin
+          void'(rin_q.pop_back());
+          void'(rin_last_q.pop_back());
+        end
+        rin_last_q[at-1] = 1;
+      end
+    endcase
+    start = cycle;
+    while (e_err_seen.size() == 0 && cycle - start < 200000) @(posedge clk);
+    if (e_err_seen.size() != 1 || e_err_seen[0] != code) begin
+      fail($sformatf(
+           "%s: expected error %h, saw %0d errors (first %h)",
+           name,
+           code,
+           e_err_seen.size(),
+           (e_err_seen.size() != 0) ? e_err_seen[0] : 0
+           ));
+    end
+    if (e_exp_done.size() != 0 || e_ref.size() > tail_bins) begin
+      fail($sformatf("%s: error with %0d blocks and %0d bins ahead of the failing block left",
+                     name, e_exp_done.size(), e_ref.size() - tail_bins));
+    end
+    repeat ($urandom_range(5)) @(posedge clk);
+    @(negedge clk);
+    e_abort = 1'b1;
+    @(negedge clk);
+    e_abort = 1'b0;
+    e_resid_q.delete();
+    e_ref.delete();
+    start = cycle;
+    while (!e_idle && cycle - start < 2000) @(posedge clk);
+    if (!e_idle) fail($sformatf("%s: not idle after the abort", name));
+    $display("%s: %s", name, (errors == errors_before) ? "ok" : "failed");
+  endtask
+
   task automatic start_job(bit sign_hiding);
     @(negedge clk);
     job_cfg = '0;
@@ -1043,6 +1116,15 @@ module tb_hevc;
                   (fault == 2) ? ErrRecordEmpty : (fault == 3) ? ErrRecordUnderrun :
                   (fault == 4) ? ErrSignParity : ErrRecordField,
                   fault);
+    end
+    for (int fault = 0; fault < 3; fault++) begin
+      for (int rep = 0; rep < 4; rep++) begin
+        blks.delete();
+        random_blocks(blks, 2 + rep, 0);
+        run_enc_err_late($sformatf("enc late record fault %0d", fault), blks,
+                         (fault == 1) ? ErrRecordEmpty : (fault == 2) ? ErrRecordUnderrun :
+                         ErrRecordField, fault);
+      end
     end
     blks.delete();
     random_blocks(blks, 20, 1);

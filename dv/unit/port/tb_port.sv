@@ -289,6 +289,7 @@ module port_env
   longint abort_rise;
   bit abort_q;
   bit inject;
+  bit end_clean_q;
   int responses;
   int ok_responses;
   int aborted_responses;
@@ -561,8 +562,7 @@ module port_env
     error_at = $urandom_range(1, length - 1);
     after = 0;
     end_invalid = 0;
-    may = (kinds[job] inside {JobHostAbort, JobWalkError, JobBadResid, JobEarlyBegin,
-                              JobSnapInvalid}) || (job == NumJobs - 1);
+    may = (kinds[job] inside {JobHostAbort, JobWalkError}) || (job == NumJobs - 1);
 
     if (kinds[job] == JobWrongBegin) begin
       req = make_req(SynBegin);
@@ -836,8 +836,11 @@ module port_env
       run_job   <= 0;
       job_cfg   <= '0;
       abort_q   <= 1'b0;
+      end_clean_q <= 1'b0;
     end else begin
       job_start <= 1'b0;
+      // a clean end of the slice ends the job even if an abort rises in the same cycle
+      end_clean_q <= (trail_done || bits_done) && !abort_q;
       if (begin_job) begin
         if (!head_valid && !running && !drain_phase) fail("begin without a ready job");
         if (running) fail("begin while a job runs");
@@ -867,7 +870,7 @@ module port_env
       end
       if (job_end) begin
         if (!running) fail("job end without a job");
-        if (abort_q && (cycle <= abort_rise + 1)) fail("job end too soon after abort");
+        if (abort_q && (cycle <= abort_rise + 1) && !end_clean_q) fail("job end too soon after abort");
         if (abort_q && !eng_idle) fail("job end before the engine is idle");
         if (!failed_job[run_job] && blocks != 16'(resid_count[run_job])) begin
           fail($sformatf("job %0d blocks %0d, expected %0d", run_job, blocks, resid_count[run_job]

@@ -714,7 +714,9 @@ Completion records of 32 bytes go to ``CMPL_BASE + 32 * CMPL_HEAD[3:0]``.
      - 
      - record bytes written (decoder), or the record bytes consumed by the
        job's residual requests (encoder), which can be fewer than the
-       descriptor's record length
+       descriptor's record length. After a record error the encoder count
+       can include beats of later blocks that the engine read ahead before
+       it found the error
    * - 4
      - 
      - regular bins

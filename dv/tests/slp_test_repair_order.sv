@@ -307,8 +307,10 @@ module slp_test_repair_order;
           ));
     c.low  = coded_to(whole, block, 0);
     c.high = coded_to(whole, block, 1);
-    if (c.high.record_bytes > BeatBytes * beats.size())
-      c.high.record_bytes = BeatBytes * beats.size();
+
+    // after a record error word 3 may include beats of later blocks read ahead
+    // (interface specification, Completion record)
+    c.high.record_bytes = BeatBytes * beats.size();
     check_model_within(c);
     return c;
   endfunction

@@ -549,7 +549,8 @@ that its operation does not use are ignored.
      - same
    * - ``SynResidual``
      - ``resid`` (``slp_resid_t``). One transform block. The response comes
-       when the block is decoded, with ``cbf`` and ``sb_count``.
+       when the block is decoded and its records have passed the capacity
+       check (see Coefficient records), with ``cbf`` and ``sb_count``.
      - the block is coded from the next record of the input stream; the
        response gives its ``cbf`` and ``sb_count``
    * - ``SynRaw``
@@ -584,7 +585,9 @@ an error. After an error the rest of the job's requests are answered
 ``RspAborted`` until the next begin. Residual requests queue inside the
 engine, so the parser may send the next one before the previous response
 arrives. A syntax bin request is carried out only after every earlier
-residual block, because bins are coded in slice order.
+residual block, because bins are coded in slice order. In the decoder it
+also waits until the records of every earlier block have been checked
+against the capacity (see Coefficient records), and so does a snapshot.
 
 H.264 residual requests use ``cat`` 0 to 4, ``blk_idx`` (luma4x4BlkIdx for
 categories 1 and 2, the 4x4 chroma block index 0 to 3 for category 4),
@@ -747,11 +750,17 @@ sub-block 0. A block with ``cbf`` 0 is a header alone.
 
 The decoder writes the header into the slot before the block's sub-blocks
 after the block ends. Its record stream must fit the capacity, otherwise the
-job ends with ``ErrRecordOverflow``. In a job that ends with an error, the
-records of every block answered ``RspOk`` are complete. Sub-block beats of a
-block still open when the job ends can be written without its header, and
-word 3 of the completion record then counts the header's slot, so a host
-reads the records of a failed job only up to its last answered block. The encoder reads exactly the
+job ends with ``ErrRecordOverflow``. A block is answered only once every one
+of its beats, the header included, has been checked against the capacity,
+and a block that does not fit is answered ``RspAborted``. Later residual
+blocks may already have been decoded by then, and are answered
+``RspAborted`` as well. A job does not end before the records of all its
+blocks have been checked. In a job that ends with an error, the records of
+every block answered ``RspOk`` are complete. Sub-block beats of a block not
+answered ``RspOk`` (one still open when the job ends, or the one that does
+not fit) can be written without its header, and word 3 of the completion
+record then counts the header's slot, so a host reads the records of a
+failed job only up to its last answered block. The encoder reads exactly the
 descriptor's record length. A residual request with no record left is
 ``ErrRecordUnderrun``, a header whose fields disagree with the residual
 request or with the standard is ``ErrRecordField``, a listed sub-block

@@ -98,7 +98,8 @@ The units report to ``slp_core`` through these inputs:
 Each variant ties off the stream of ``slp_core`` that belongs to the other:
 the decoder has no slice output (``sout_beat_i``, ``sout_valid_i``,
 ``overflow_i``) and the encoder no record output (``rec_beat_i``,
-``rec_valid_i``). Their ready outputs are left open.
+``rec_valid_i``). Their ready outputs are left open, and so are the
+encoder's record header checks (``rec_hdr_done_o``, ``rec_hdr_fits_o``).
 
 Job sequencing
 --------------
@@ -430,8 +431,12 @@ Residual blocks and records
 The port sends each residual request to the walk of the job's standard
 through a queue. The walk pulses ``done_valid_o`` with the coded_block_flag
 and the count of listed sub-blocks when the block's last bin is committed
-(decoder) or issued (encoder), and the port answers the request. A walk can
-take the next request on the cycle after its last request of a block.
+(decoder) or issued (encoder). The encoder's port answers the request then.
+The decoder's port answers it once the record writer has taken the block's
+header beat, the last of its beats, and reported on ``rec_hdr_done_o`` and
+``rec_hdr_fits_o`` of ``slp_core`` whether it fits the capacity. A walk can
+take the next request on the cycle after its last request of a block, and
+does not wait for the record check.
 
 The decoder walk writes a block as ``slp_rec_beat_t`` beats: the listed
 sub-blocks, two beats each, then the header beat with ``hdr`` set. The

@@ -5,8 +5,8 @@ lint_off -rule UNUSEDPARAM -file "*slp_rdo_pkg.sv"
 // assertion disable conditions sample the asynchronous reset; no logic does
 lint_off -rule SYNCASYNCNET
 // each variant leaves open the core's stream ready of the other variant, and the encoder
-// leaves open the engine's run stall, which only the unit testbench counts, and the H.265
-// walk's checked pulse, which only the slp_rdo port counts
+// leaves open the record writer's header checks, the engine's run stall, which only the unit
+// testbench counts, and the H.265 walk's checked pulse, which only the slp_rdo port counts
 lint_off -rule PINCONNECTEMPTY -file "*rtl/top/slp_cabac_*.sv"
 // the stall cause leaves the engine only for the testbench's throughput probe
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/slp_cabac_*.sv" -match "*'stall_cause'*"

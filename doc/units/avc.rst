@@ -136,6 +136,8 @@ group may be issued after its prefix has ended. A block is done one cycle
 after its last result: ``done_valid_o`` with ``done_cbf_o`` and
 ``done_sb_count_o`` (0 or 1). Its record follows on ``rec_o``: two
 coefficient beats when the flag is 1, then the header beat with ``hdr`` set.
+The port answers the block only once the header has passed the record
+writer's capacity check, so an abort lets the beats drain.
 Coefficients are in raster order of the 4x4 block, coefficient ``n`` in bits
 ``16n+15:16n`` of the pair. AC categories leave slot 0 zero, and chroma DC
 fills slots 0 to 3 in list order. The header holds magic 0xB, standard 0,

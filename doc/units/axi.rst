@@ -151,6 +151,10 @@ Ports
    * - ``rec_bytes_o``, ``rec_overflow_o``
      - out
      - record bytes placed for the current command, capacity exceeded
+   * - ``rec_hdr_done_o``, ``rec_hdr_fits_o``
+     - out
+     - one-cycle pulse in the cycle after a header beat is taken, and
+       whether it was placed
    * - ``wr_pending_o[15:0]``
      - out
      - slot ``k`` has write data buffered or a write burst without its B
@@ -233,6 +237,11 @@ sub-block beat of a block) is dropped with every later beat of the command,
 run is closed. ``rec_bytes_o`` counts the bytes placed, reserved slots
 included, and never exceeds the capacity. It includes a beat taken in cycle
 *n* from cycle *n* + 2.
+
+A header beat taken in cycle *n* pulses ``rec_hdr_done_o`` in cycle
+*n* + 1, with ``rec_hdr_fits_o`` high if the header was placed. Every beat
+of a block is taken before its header, so the pulse closes the block's
+capacity check, and the syntax port answers the block on it.
 
 Slice write stream
 ------------------
@@ -470,7 +479,8 @@ beat by beat, SLVERR and DECERR by 512-byte address range, and an address
 range that never answers. The testbench rebuilds every expected packet and
 memory image from the commands alone. It checks every read packet byte by
 byte with its ``lo``, ``count``, ``last`` and ``err``, the record placement
-and capacity, the slice strobes, the completion records and their errors,
+and capacity, each header check and its fit flag, the slice strobes, the
+completion records and their errors,
 that each written byte was taken from its producer at least three cycles
 before its burst's AWVALID, that no multi-beat record burst covers a header
 slot, and every ``bus_err_o`` against the memory's error responses and the

@@ -208,7 +208,9 @@ hidden sign is negative when the sum of the sub-block's levels is odd. The
 header beat and ``done_valid_o`` wait until every request of the block,
 including dropped ones, has its result. ``done_valid_o`` pulses in the cycle
 the header beat enters the 16-beat output queue, with ``done_cbf_o`` 1 and
-``done_sb_count_o``. The request side issues only while the queue and the
+``done_sb_count_o``. The port answers the block only once the header has
+passed the record writer's capacity check, so an abort leaves the queue to
+drain. The request side issues only while the queue and the
 record stage can hold three beats for every request that may still close a
 sub-block.
 

@@ -249,6 +249,11 @@ waits for ``rec_ready_o``, the encoder's byte beat waits for
 ``sout_ready_o``, or the encoder walk is ready for record data that has not
 arrived while the job's record packet has not ended.
 
+``rec_hdr_done_o`` and ``rec_hdr_fits_o`` carry the header checks of the
+record writer in ``slp_axi`` to the syntax port, which answers each decoder
+block on the check of its header. The sequencer counts the headers placed
+in the running job.
+
 Closing
 ~~~~~~~
 
@@ -261,10 +266,11 @@ from ``job_start_o`` to ``job_end_i``, both included). There:
   them until the next start, which can't come while the job is closing.
 * a decoder job pulses ``rec_end_i`` of ``slp_axi`` for one cycle (from
   *E* + 1, once its write command was taken and ``eng_idle_i`` is high) to
-  flush its record packet. A walk can still hold record beats after
-  ``job_end_i`` while the write stream is full, and every one of them must
-  be counted. A job that a bus time-out ended without ``job_end_i`` does not
-  wait for ``eng_idle_i``, because its engine may wait for lost data.
+  flush its record packet. The port ends a job only once the record beats
+  of its blocks have been taken, and the wait for ``eng_idle_i`` keeps any
+  beat still in the engine from going uncounted. A job that a bus time-out
+  ended without ``job_end_i`` does not wait for ``eng_idle_i``, because its
+  engine may wait for lost data.
 * an encoder job whose byte packet had no beat with ``last`` sends an empty
   beat with ``last`` to close it.
 * the record byte count is sampled: ``rec_bytes_o`` of ``slp_axi`` for the
@@ -274,8 +280,11 @@ from ``job_start_o`` to ``job_end_i``, both included). There:
 
 The job enters the completion queue in the cycle after its packet is closed.
 A job without an error code but with ``overflow_i`` seen gets
-``ErrStreamOverflow``. The next job can be offered from *E* + 3 (decoder) or
-*E* + 2 (encoder whose packer sent ``last``). With the port's registered
+``ErrStreamOverflow``. A decoder job whose code is ``ErrRecordOverflow``
+reports one block more than the headers that the record writer placed in
+the job, which names the block that did not fit, because the walk may
+already have taken later blocks. The next job can be offered from *E* + 3
+(decoder) or *E* + 2 (encoder whose packer sent ``last``). With the port's registered
 begin the next ``job_start_o`` comes 5 or 4 cycles after ``job_end_i`` at
 the earliest, as measured in the unit test.
 

@@ -26,8 +26,9 @@ two have in common. The variant files keep only what differs.
      - offer of a snapshot copy to the context store, the copy until its
        last beat, the dependent-slice save before a terminate bin
    * - ``slp_port_rob``
-     - reorder buffer, queue of the entries of open residual blocks,
-       response register, abort of owed responses on a drain
+     - reorder buffer, queue of the entries of open residual blocks, queue
+       of decoder blocks awaiting their record check, response register,
+       abort of owed responses on a drain
    * - ``slp_port_dec``
      - own ``slp_bin_req_t`` requests, the queue of own requests awaiting
        results, the results written into the reorder buffer, the ownership
@@ -50,8 +51,9 @@ A request passes through four parts.
    or completes it at once. It takes at most one request per cycle.
 3. A reorder buffer of eight entries holds one entry per owed response.
    An entry is written when its request is issued and completed in place by
-   the engine results (decoder), the walk's done pulse (residual blocks) or
-   the end of the job (a terminate bin that ends it).
+   the engine results (decoder), the walk's done pulse (encoder blocks), the
+   record check of the block's header (decoder blocks) or the end of the job
+   (a terminate bin that ends it).
 4. The oldest completed entry moves into a response register, one per
    cycle, which drives ``syn_rsp_o``.
 
@@ -112,12 +114,15 @@ Requests
        job and not forwarded
      - the same
    * - ``SynResidual``
-     - queued for the walk of the job's standard; answered with ``cbf`` and
-       ``sb_count`` at the walk's done pulse
-     - the same
+     - queued for the walk of the job's standard; ``cbf`` and ``sb_count``
+       are taken at the walk's done pulse, and the block is answered at the
+       record check of its header (see Record check)
+     - queued the same way; answered with ``cbf`` and ``sb_count`` at the
+       walk's done pulse
    * - ``SynSnapshot``
-     - a copy of kind ``snap`` (see Snapshots) once no block is open and
-       every own engine request has its result
+     - a copy of kind ``snap`` (see Snapshots) once no block is open or
+       waits for its record check and every own engine request has its
+       result
      - the same, once no block is open and ``arith_idle_i`` is high
    * - ``SynAbort``
      - ``ErrParserAbort`` once every earlier request has been answered,
@@ -125,7 +130,8 @@ Requests
      - the same
 
 An engine request of the port itself is issued only when no residual block
-is open. In the decoder, the walk's requests are granted only while a block
+is open and, in the decoder, no block waits for its record check. In the
+decoder, the walk's requests are granted only while a block
 is open and no result of an own request is outstanding, and own requests are
 issued only when no result of a walk request is outstanding. Results return
 in order, so each requester can take every result that arrives while it has
@@ -193,6 +199,28 @@ result and pulses ``trail_check_o`` once the copy is done. The encoder takes
 it before the terminate bin is sent to the engine, once ``arith_idle_i`` is
 high. A bin of 0 or kind ``TermPcm`` saves nothing.
 
+Record check
+------------
+
+A decoder block is answered only once every beat of its records has passed
+the capacity check of the record writer in ``slp_axi``. The writer takes a
+block's beats in order with the header last, and it pulses
+``rec_hdr_done_i`` in the cycle after it takes a header beat, with
+``rec_hdr_fits_i`` high if the header was placed. From its done pulse to
+that check the block waits in a queue of the reorder buffer, and the walk
+goes on with the next block. The oldest waiting block is completed by each
+check, ``RspOk`` if it fits and ``RspAborted`` if it does not. A check with
+no block waiting belongs to a block that the job's abort has already
+answered, and is ignored.
+
+An own engine request and a snapshot copy wait until no block is waiting,
+so an overflow fails the job with ``ErrRecordOverflow`` before any later
+syntax request is carried out and before the job can end. The walk is not
+held, so later blocks may be decoded meanwhile. An abort or error of the job
+answers every other owed response, but a waiting block keeps its place until
+its check, because its records are written all the same. A drain answers
+waiting blocks at once.
+
 Snapshots
 ---------
 
@@ -226,8 +254,9 @@ Errors and abort
 ----------------
 
 When ``abort_i`` rises while a job runs or ends, or the port reports an
-error of its own, every owed response of the job is completed as
-``RspAborted``, the residual queue is emptied and nothing more is issued for
+error of its own, every owed response of the job except a decoder block
+waiting for its record check is completed as ``RspAborted``, the residual
+queue is emptied and nothing more is issued for
 the job. Every later request up to the next begin is answered
 ``RspAborted``. ``job_end_o`` is high for one cycle once ``abort_i`` has been
 high for at least one cycle and ``eng_idle_i`` is high. ``abort_i`` is ignored
@@ -319,8 +348,9 @@ is zero. An assertion checks both.
 
 The ``syntax`` bit also takes the few cycles that no other cause names: the
 engine latency of a syntax bin whose result the port waits for, the wait for
-the trailing check or the last output byte after the terminate bin, the drain
-of an aborted job and the cycle of ``job_end_o``. The encoder has no
+the record check of the last block, the wait for the trailing check or the
+last output byte after the terminate bin, the drain of an aborted job and the
+cycle of ``job_end_o``. The encoder has no
 initialization wait, so its port ties ``eng_init_i`` low.
 
 Measured on the throughput tests (``make build/tb/sim-dec/perf_dec.res`` and
@@ -339,14 +369,14 @@ Measured on the throughput tests (``make build/tb/sim-dec/perf_dec.res`` and
      - walk
      - syntax
    * - ``perf_dec``
-     - 116,126
+     - 116,330
      - 100,988
      - 0
      - 0
      - 0
      - 52
-     - 14,958
-     - 128
+     - 15,130
+     - 160
    * - ``perf_enc``
      - 81,642
      - 80,956
@@ -380,4 +410,10 @@ nothing is carried out from an offer to the end of its copy, that no engine
 result is outstanding when a copy is taken and that a snapshot is answered
 only after its copy. Jobs enable both kinds, except one job kind that enables
 one and sends a snapshot of the other or a segment end with ``save_end``,
-which must fail with ``ErrSnapshotInvalid``.
+which must fail with ``ErrSnapshotInvalid``. In the decoder, a model of the
+record writer checks each block's header after a random delay of up to 60
+cycles, in walk order, and in walk error jobs it may fail a header, which
+fails the job's later headers as well and aborts the job. The test checks
+that no block is answered ``RspOk`` before its header has been checked and
+placed, and that no own engine request, snapshot copy or trailing check
+starts while a check is owed.

@@ -41,6 +41,8 @@ module slp_port_dec
     input logic hevc_done_valid_i,
     input logic hevc_done_cbf_i,
     input logic [SbCountW-1:0] hevc_done_sb_count_i,
+    input logic rec_hdr_done_i,
+    input logic rec_hdr_fits_i,
     output logic trail_check_o,
     input logic trail_done_i,
     output slp_bin_req_t bin_req_o,
@@ -110,6 +112,7 @@ module slp_port_dec
   logic trail_q;
   logic trail_d;
   logic trail_now;
+  logic rec_open;
   logic segment_ends;
   logic save_start;
   logic save_done;
@@ -126,8 +129,17 @@ module slp_port_dec
   logic [RobCountW-1:0] unused_result_idx_count;
   logic unused_req;
 
+  // Own bins and snapshots also wait until every earlier block has passed its record check, so
+  // that an overflow fails the job before a later request is carried out.
+  logic own_ok;
+  logic settled;
+
+  assign own_ok  = (!owner_walk_q || outstanding_q == '0) && !rec_open;
+  assign settled = (outstanding_q == '0) && !rec_open;
+
   slp_port_front #(
-      .BinReqW($bits(slp_bin_req_t))
+      .BinReqW    ($bits(slp_bin_req_t)),
+      .RecordCheck(1'b1)
   ) u_front (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -169,6 +181,9 @@ module slp_port_dec
       .hevc_done_valid_i   (hevc_done_valid_i),
       .hevc_done_cbf_i     (hevc_done_cbf_i),
       .hevc_done_sb_count_i(hevc_done_sb_count_i),
+      .rec_hdr_done_i      (rec_hdr_done_i),
+      .rec_hdr_fits_i      (rec_hdr_fits_i),
+      .rec_open_o          (rec_open),
       .bin_req_o           (bin_req_o),
       .bin_req_valid_o     (bin_req_valid_o),
       .bin_req_ready_i     (bin_req_ready_i),
@@ -189,7 +204,7 @@ module slp_port_dec
       .kill_o              (kill),
       .more_groups_o       (more_groups),
       .group_count_o       (group_count),
-      .own_ok_i            (!owner_walk_q || outstanding_q == '0),
+      .own_ok_i            (own_ok),
       .own_req_i           (own_req),
       .own_issue_o         (own_issue),
       .own_new_o           (own_new),
@@ -197,7 +212,7 @@ module slp_port_dec
       .issue_value_i       (16'd0),
       .hold_i              (term_wait_q),
       .bad_term_i          (1'b0),
-      .settled_i           (outstanding_q == '0),
+      .settled_i           (settled),
       .save_first_i        (1'b0),
       .save_start_i        (save_start),
       .save_idx_i          (result_idx),

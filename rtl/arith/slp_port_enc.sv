@@ -89,6 +89,7 @@ module slp_port_enc
   logic term_zero;
   logic term_save;
   logic unused_save_done;
+  logic unused_rec_open;
   logic [3:0] group_value;
   logic [15:0] echo_value;
 
@@ -135,6 +136,9 @@ module slp_port_enc
       .hevc_done_valid_i   (hevc_done_valid_i),
       .hevc_done_cbf_i     (hevc_done_cbf_i),
       .hevc_done_sb_count_i(hevc_done_sb_count_i),
+      .rec_hdr_done_i      (1'b0),
+      .rec_hdr_fits_i      (1'b0),
+      .rec_open_o          (unused_rec_open),
       .bin_req_o           (bin_req_o),
       .bin_req_valid_o     (bin_req_valid_o),
       .bin_req_ready_i     (bin_req_ready_i),
@@ -246,7 +250,7 @@ module slp_port_enc
 
   assign unused_req = ^{in_req.tag, in_req.unit, in_req.resid, in_req.abort_code, in_req.snap,
                         unused_running, unused_kill, unused_walk_accept, unused_update_op,
-                        unused_save_done};
+                        unused_save_done, unused_rec_open};
 
   // checks
   slp_enc_bin_t bin_req_used;

@@ -2,6 +2,7 @@ module slp_port_front
   import slp_pkg::*;
 #(
     parameter int unsigned BinReqW = $bits(slp_bin_req_t),
+    parameter bit RecordCheck = 1'b0,
     localparam int unsigned RobDepth = 8,
     localparam int unsigned RobW = $clog2(RobDepth)
 ) (
@@ -45,6 +46,9 @@ module slp_port_front
     input logic hevc_done_valid_i,
     input logic hevc_done_cbf_i,
     input logic [SbCountW-1:0] hevc_done_sb_count_i,
+    input logic rec_hdr_done_i,
+    input logic rec_hdr_fits_i,
+    output logic rec_open_o,
     output logic [BinReqW-1:0] bin_req_o,
     output logic bin_req_valid_o,
     input logic bin_req_ready_i,
@@ -435,7 +439,8 @@ module slp_port_front
 
   // reorder buffer and response register
   slp_port_rob #(
-      .RobDepth(RobDepth)
+      .RobDepth   (RobDepth),
+      .RecordCheck(RecordCheck)
   ) u_rob (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -463,6 +468,9 @@ module slp_port_front
       .block_done_i    (walk_done && running),
       .block_cbf_i     (walk_done_cbf),
       .block_sb_count_i(walk_done_sb_count),
+      .check_valid_i   (rec_hdr_done_i),
+      .check_fits_i    (rec_hdr_fits_i),
+      .check_open_o    (rec_open_o),
       .end_i           (job_finish),
       .end_idx_i       (end_idx_q),
       .syn_rsp_valid_o (syn_rsp_valid_o),

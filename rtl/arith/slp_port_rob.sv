@@ -2,6 +2,7 @@ module slp_port_rob
   import slp_pkg::*;
 #(
     parameter int unsigned RobDepth = 8,
+    parameter bit RecordCheck = 1'b0,
     localparam int unsigned RobW = $clog2(RobDepth)
 ) (
     input logic clk_i,
@@ -30,6 +31,9 @@ module slp_port_rob
     input logic block_done_i,
     input logic block_cbf_i,
     input logic [SbCountW-1:0] block_sb_count_i,
+    input logic check_valid_i,
+    input logic check_fits_i,
+    output logic check_open_o,
     input logic end_i,
     input logic [RobW-1:0] end_idx_i,
     output logic syn_rsp_valid_o,
@@ -49,10 +53,13 @@ module slp_port_rob
     logic [15:0] value;
     logic cbf;
     logic [SbCountW-1:0] sb_count;
+    logic checking;
   } rob_entry_t;
 
   logic unused_done_idx_ready;
   logic [RobCountW-1:0] unused_done_idx_count;
+  logic unused_check_idx_ready;
+  logic [RobCountW-1:0] unused_check_idx_count;
 
   rob_entry_t rob_q[RobDepth];
   rob_entry_t rob_d[RobDepth];
@@ -68,6 +75,11 @@ module slp_port_rob
 
   logic done_idx_valid;
   logic [RobW-1:0] done_idx;
+  logic block_ends;
+  logic check_push;
+  logic check_pop;
+  logic check_idx_valid;
+  logic [RobW-1:0] check_idx;
 
   // the oldest residual block still owed
   slp_fifo #(
@@ -86,6 +98,31 @@ module slp_port_rob
       .pop_ready_i (block_done_i),
       .pop_data_o  (done_idx),
       .count_o     (unused_done_idx_count)
+  );
+
+  assign block_ends = block_done_i && done_idx_valid && !drain_i;
+
+  // Decoder blocks past their walk, oldest first. Each is answered when its header beat has
+  // passed the record capacity check, and a kill leaves it to that check, because its records
+  // are written all the same.
+  assign check_push = RecordCheck && block_ends && !kill_i;
+  assign check_pop  = RecordCheck && check_valid_i && check_idx_valid && !drain_i;
+
+  slp_fifo #(
+      .PushUnchecked(1'b1),
+      .Width(RobW),
+      .Depth(RobDepth)
+  ) u_check_idx (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (drain_i || job_start_i),
+      .push_valid_i(check_push),
+      .push_ready_o(unused_check_idx_ready),
+      .push_data_i (done_idx),
+      .pop_valid_o (check_idx_valid),
+      .pop_ready_i (check_pop),
+      .pop_data_o  (check_idx),
+      .count_o     (unused_check_idx_count)
   );
 
   // entry update
@@ -107,10 +144,20 @@ module slp_port_rob
     end
 
     // residual blocks done
-    if (block_done_i && done_idx_valid && !drain_i) begin
-      rob_d[done_idx].done = 1'b1;
+    if (block_ends) begin
+      rob_d[done_idx].done = !RecordCheck;
+      rob_d[done_idx].checking = RecordCheck;
       rob_d[done_idx].cbf = block_cbf_i;
       rob_d[done_idx].sb_count = block_sb_count_i;
+    end
+
+    // records of the oldest checking block past the capacity check
+    if (check_pop) begin
+      rob_d[check_idx].done = 1'b1;
+      rob_d[check_idx].checking = 1'b0;
+      if (!check_fits_i) begin
+        rob_d[check_idx].status = RspAborted;
+      end
     end
 
     // regular end of the job
@@ -121,9 +168,10 @@ module slp_port_rob
 
     if (kill_i) begin
       for (int i = 0; i < RobDepth; i++) begin
-        if (!rob_q[i].done) begin
-          rob_d[i].done   = 1'b1;
+        if (!rob_q[i].done && (!rob_q[i].checking || drain_i)) begin
+          rob_d[i].done = 1'b1;
           rob_d[i].status = RspAborted;
+          rob_d[i].checking = 1'b0;
         end
       end
     end
@@ -135,7 +183,8 @@ module slp_port_rob
           status: push_status_i,
           value: push_value_i,
           cbf: 1'b0,
-          sb_count: '0
+          sb_count: '0,
+          checking: 1'b0
       };
       if (kill_i) begin
         rob_d[rob_wr_q].done   = 1'b1;
@@ -211,6 +260,7 @@ module slp_port_rob
   assign wr_idx_o = rob_wr_q;
   assign update_op_o = rob_q[update_idx_i].op;
   assign update_value_o = rob_q[update_idx_i].value;
+  assign check_open_o = check_idx_valid;
 
   // checks
   `SLP_ASSERT_HANDSHAKE(syn_rsp, syn_rsp_valid_o, syn_rsp_ready_i, syn_rsp_o)
@@ -218,6 +268,7 @@ module slp_port_rob
                                      |-> syn_rsp_o.status == RspAborted)
   `SLP_ASSERT(rob_in_range, rob_count_q <= RobCountW'(RobDepth))
   `SLP_ASSERT(done_has_block, block_done_i && !drain_i |-> done_idx_valid)
+  `SLP_ASSERT(check_entry_waits, check_idx_valid |-> rob_q[check_idx].checking)
   `SLP_ASSERT(update_owed, update_valid_i |-> rob_count_q != '0)
   `SLP_ASSERT_KNOWN(rsp_valid_known, syn_rsp_valid_o)
 

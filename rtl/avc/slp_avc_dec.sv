@@ -590,8 +590,9 @@ module slp_avc_dec
 
   // records
 
-  // A block's beats are loaded only when its response is sent, so an abort lets them drain
-  // and the job closes once they are written.
+  // A block's beats are loaded at its done pulse, and an abort lets them drain, because the port
+  // answers the block once its header has passed the writer's capacity check. The job closes once
+  // they are written.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_state_q <= OutIdle;

@@ -301,9 +301,9 @@ module slp_hevc_dec_rec
     end
   end
 
-  // The beats of a block whose header is in the queue were answered RspOk, so an abort keeps
-  // them for the writer. The queue is empty at every job start, because a job starts only on an
-  // idle engine.
+  // An abort keeps the beats of a block whose header is in the queue, because the port answers
+  // that block once the header has passed the writer's capacity check. The queue is empty at
+  // every job start, because a job starts only on an idle engine.
   slp_fifo #(
       .Width($bits(slp_rec_beat_t)),
       .Depth(Depth)

@@ -74,6 +74,8 @@ module slp_axi
     output logic cmpl_err_o,
     output logic [31:0] rec_bytes_o,
     output logic rec_overflow_o,
+    output logic rec_hdr_done_o,
+    output logic rec_hdr_fits_o,
     output logic [JobRing-1:0] wr_pending_o,
     output slp_bus_errs_t bus_err_o
 );
@@ -318,6 +320,8 @@ module slp_axi
       .tmo_ack_i  (tmo_ack[RdStreams+WrRecord]),
       .bytes_o    (rec_bytes_o),
       .overflow_o (rec_overflow_o),
+      .hdr_done_o (rec_hdr_done_o),
+      .hdr_fits_o (rec_hdr_fits_o),
       .pending_o  (wr_pending[WrRecord]),
       .idle_o     (wr_idle[WrRecord])
   );

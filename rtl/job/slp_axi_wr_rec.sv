@@ -30,6 +30,8 @@ module slp_axi_wr_rec
     input logic tmo_ack_i,
     output logic [31:0] bytes_o,
     output logic overflow_o,
+    output logic hdr_done_o,
+    output logic hdr_fits_o,
     output logic [JobRing-1:0] pending_o,
     output logic idle_o
 );
@@ -259,6 +261,21 @@ module slp_axi_wr_rec
       .idle_o          (issue_idle)
   );
 
+  // A header beat taken closes its block's capacity check, since the block's sub-block beats were
+  // taken before it. The result is registered on its way to the syntax port.
+  logic hdr_done_q;
+  logic hdr_fits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_done_q <= 1'b0;
+      hdr_fits_q <= 1'b0;
+    end else begin
+      hdr_done_q <= take && beat_i.hdr;
+      hdr_fits_q <= place_hdr;
+    end
+  end
+
   // slots with buffered data or a burst without its B
   always_comb begin
     pending_o = issue_pending;
@@ -269,6 +286,8 @@ module slp_axi_wr_rec
 
   assign bytes_o = bytes_q;
   assign overflow_o = overflow_q;
+  assign hdr_done_o = hdr_done_q;
+  assign hdr_fits_o = hdr_fits_q;
   assign idle_o = (open_q == '0) && issue_idle;
 
   `SLP_ASSERT(rec_run_length, open_q <= 5'd16)

@@ -84,6 +84,8 @@ module slp_job
     input slp_rec_beat_t rec_beat_i,
     input logic rec_valid_i,
     output logic rec_ready_o,
+    output logic rec_hdr_done_o,
+    output logic rec_hdr_fits_o,
     input slp_byte_beat_t sout_beat_i,
     input logic sout_valid_i,
     output logic sout_ready_o,
@@ -395,6 +397,8 @@ module slp_job
       .timeout_slot_i  (timeout_slot),
       .bus_hang_i      (bus_hang),
       .rec_overflow_i  (rec_overflow),
+      .rec_hdr_done_i  (rec_hdr_done_o),
+      .rec_hdr_fits_i  (rec_hdr_fits_o),
       .in_cancel_o     (in_cancel),
       .cancel_slot_o   (cancel_slot),
       .in_drop_o       (in_drop),
@@ -521,11 +525,11 @@ module slp_job
 
   assign out_cmd_ready = Encoder ? wr_cmd_ready[WrSlice] : wr_cmd_ready[WrRecord];
 
-  // The engine ends a decoder job at its last bin, while a walk may still hold record beats
-  // behind a full write buffer. The close waits for the engine to go idle, so that every beat is
-  // flushed and counted before the closing job takes the record byte count, which is one cycle
-  // after the end pulse at the earliest and is when the count settles. A job ended by a bus
-  // time-out closes at once, because its engine may wait for the lost data.
+  // The port ends a decoder job only once the writer has taken the record beats of its blocks,
+  // and the close still waits for the engine to go idle, so that no beat is left uncounted when
+  // the closing job takes the record byte count, which is one cycle after the end pulse at the
+  // earliest and is when the count settles. A job ended by a bus time-out closes at once, because
+  // its engine may wait for the lost data.
   logic rec_wait_q;
 
   always_ff @(posedge clk_i or negedge eng_rst_ni) begin
@@ -654,6 +658,8 @@ module slp_job
       .cmpl_err_o      (cmpl_err),
       .rec_bytes_o     (rec_bytes),
       .rec_overflow_o  (rec_overflow),
+      .rec_hdr_done_o  (rec_hdr_done_o),
+      .rec_hdr_fits_o  (rec_hdr_fits_o),
       .wr_pending_o    (wr_pending),
       .bus_err_o       (bus_err)
   );

@@ -46,6 +46,8 @@ module slp_job_seq
     input logic [SlotW-1:0] timeout_slot_i,
     input logic bus_hang_i,
     input logic rec_overflow_i,
+    input logic rec_hdr_done_i,
+    input logic rec_hdr_fits_i,
     output logic in_cancel_o,
     output logic [SlotW-1:0] cancel_slot_o,
     output logic in_drop_o,
@@ -368,6 +370,20 @@ module slp_job_seq
     end
   end
 
+  // Headers placed by the running decoder job. Blocks are written in order, so an overflow
+  // fails the block after the last header placed, while the walk may have taken later blocks.
+  logic [15:0] rec_blocks_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_blocks_q <= '0;
+    end else if (start) begin
+      rec_blocks_q <= '0;
+    end else if (rec_hdr_done_i && rec_hdr_fits_i && (rec_blocks_q != '1)) begin
+      rec_blocks_q <= rec_blocks_q + 16'd1;
+    end
+  end
+
   // closing job
   always_comb begin
     cls_merged = cls_q;
@@ -385,6 +401,9 @@ module slp_job_seq
       push_entry.code = ErrStreamOverflow;
     end
     push_entry.stats.record_bytes = cls_q.not_run ? '0 : rec_bytes_i;
+    if (!Encoder && (push_entry.code == ErrRecordOverflow)) begin
+      push_entry.stats.blocks = (rec_blocks_q == '1) ? rec_blocks_q : rec_blocks_q + 16'd1;
+    end
   end
 
   assign close_valid_o = cls_valid_q && !cls_closed_q && !out_cmd_pend_q && !drain_i;

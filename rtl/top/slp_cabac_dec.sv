@@ -103,6 +103,8 @@ module slp_cabac_dec
   slp_rec_beat_t rec_beat;
   logic rec_valid;
   logic rec_ready;
+  logic rec_hdr_done;
+  logic rec_hdr_fits;
   slp_rec_beat_t avc_rec;
   logic avc_rec_valid;
   logic avc_rec_ready;
@@ -238,6 +240,8 @@ module slp_cabac_dec
       .rec_beat_i     (rec_beat),
       .rec_valid_i    (rec_valid),
       .rec_ready_o    (rec_ready),
+      .rec_hdr_done_o (rec_hdr_done),
+      .rec_hdr_fits_o (rec_hdr_fits),
       .sout_beat_i    ('0),
       .sout_valid_i   (1'b0),
       .sout_ready_o   (),
@@ -296,6 +300,8 @@ module slp_cabac_dec
       .hevc_done_valid_i   (hevc_done_valid),
       .hevc_done_cbf_i     (hevc_done_cbf),
       .hevc_done_sb_count_i(hevc_done_sb_count),
+      .rec_hdr_done_i      (rec_hdr_done),
+      .rec_hdr_fits_i      (rec_hdr_fits),
       .trail_check_o       (trail_check),
       .trail_done_i        (trail_done),
       .bin_req_o           (bin_req),

@@ -227,6 +227,8 @@ module slp_cabac_enc
       .rec_beat_i     ('0),
       .rec_valid_i    (1'b0),
       .rec_ready_o    (),
+      .rec_hdr_done_o (),
+      .rec_hdr_fits_o (),
       .sout_beat_i    (sout_beat),
       .sout_valid_i   (sout_valid),
       .sout_ready_o   (sout_ready),

@@ -87,6 +87,8 @@ module tb_axi;
   logic snap_pending;
   logic [31:0] rec_bytes;
   logic rec_overflow;
+  logic rec_hdr_done;
+  logic rec_hdr_fits;
   logic [JobRing-1:0] wr_pending;
   slp_bus_errs_t bus_err;
 
@@ -161,6 +163,8 @@ module tb_axi;
       .cmpl_err_o      (cmpl_err),
       .rec_bytes_o     (rec_bytes),
       .rec_overflow_o  (rec_overflow),
+      .rec_hdr_done_o  (rec_hdr_done),
+      .rec_hdr_fits_o  (rec_hdr_fits),
       .wr_pending_o    (wr_pending),
       .bus_err_o       (bus_err)
   );
@@ -292,6 +296,13 @@ module tb_axi;
   bit rec_check_overflow;
   longint unsigned rec_check_at = 0;
   int unsigned overflows_seen = 0;
+
+  // the capacity check of a header beat, reported in the cycle after the beat is taken
+  bit hdr_armed = 1'b0;
+  bit hdr_exp = 1'b0;
+  bit hdr_exp_fits = 1'b0;
+  int unsigned hdr_checks = 0;
+  int unsigned hdr_misfits = 0;
 
   typedef struct {
     bit active;
@@ -505,6 +516,8 @@ module tb_axi;
       fail("record beat accepted without a command");
       return;
     end
+    hdr_exp = b.hdr;
+    hdr_exp_fits = 1'b0;
     if (rec_m.overflow) begin
       return;
     end
@@ -513,6 +526,7 @@ module tb_axi;
       rec_m.overflow = 1'b1;
       return;
     end
+    hdr_exp_fits = b.hdr;
     rec_m.room -= need;
     rec_m.bytes += int'(need);
     if (b.hdr && !rec_m.in_block) begin
@@ -564,6 +578,18 @@ module tb_axi;
     byte_hs = byte_valid && byte_ready;
     cmpl_hs = cmpl_valid && cmpl_ready;
     snap_hs = snap_valid && snap_ready;
+
+    if (hdr_armed && rst_ni) begin
+      if (rec_hdr_done !== hdr_exp) begin
+        fail($sformatf("header check %b, expected %b", rec_hdr_done, hdr_exp));
+      end else if (hdr_exp && rec_hdr_fits !== hdr_exp_fits) begin
+        fail($sformatf("header check fits %b, expected %b", rec_hdr_fits, hdr_exp_fits));
+      end
+      hdr_checks += int'(hdr_exp);
+      hdr_misfits += int'(hdr_exp && !hdr_exp_fits);
+    end
+    hdr_armed = 1'b0;
+    hdr_exp = 1'b0;
 
     if (!rst_ni || since_reset < 1) begin
       // nothing is taken or driven in reset, nor in the first cycle after it
@@ -728,6 +754,7 @@ module tb_axi;
         end
 
         // write data
+        hdr_armed = 1'b1;
         if (rec_hs) begin
           rec_model_beat(rec_beat);
         end
@@ -1896,7 +1923,9 @@ module tb_axi;
     $display(
         "record overflows %0d, bus errors %0d (%0d cycles with a read and a write one), bursts %0d read %0d write",
         overflows_seen, bus_errs_seen, both_errs_seen, u_mem.rd_bursts, u_mem.wr_bursts);
-    if (cut_packets == 0 || overflows_seen == 0 || bus_errs_seen == 0 || both_errs_seen == 0) begin
+    $display("header checks %0d, %0d of them not placed", hdr_checks, hdr_misfits);
+    if (cut_packets == 0 || overflows_seen == 0 || bus_errs_seen == 0 || both_errs_seen == 0 ||
+        hdr_checks == 0 || hdr_misfits == 0) begin
       fail("a checked case never occurred");
     end
     if (errors == 0) begin

@@ -919,6 +919,18 @@ module tb_job_env
         if (j.skip_record_bytes) begin
           d.record_bytes = w[3];
         end
+        // an overflow counts the blocks up to the first one that does not fit
+        if (!Encoder && (j.code == ErrRecordOverflow)) begin
+          int unsigned used;
+          used = 0;
+          for (int unsigned b = 0; b < 16'hFFFF; b++) begin
+            used += 16 * (2 * u_eng.sub_blocks(b) + 1);
+            if (used > j.record_len) begin
+              d.stats.blocks = 16'(b + 1);
+              break;
+            end
+          end
+        end
         if ((w[2] != d.stream_bytes) || (w[3] != d.record_bytes) ||
             (w[4] != d.stats.regular_bins) || (w[5] != d.stats.bypass_bins) ||
             (w[6] != {d.stats.blocks, d.stats.term_bins}) || (w[7] != d.cycles)) begin

@@ -115,6 +115,8 @@ module port_env
   logic [SbCountW-1:0] hevc_done_sb_count;
   logic trail_check;
   logic trail_done;
+  logic rec_hdr_done;
+  logic rec_hdr_fits;
   slp_bin_req_t bin_req;
   slp_enc_bin_t enc_req;
   slp_enc_bin_t enc_walk_req;
@@ -238,6 +240,8 @@ module port_env
         .hevc_done_valid_i   (hevc_done_valid),
         .hevc_done_cbf_i     (hevc_done_cbf),
         .hevc_done_sb_count_i(hevc_done_sb_count),
+        .rec_hdr_done_i      (rec_hdr_done),
+        .rec_hdr_fits_i      (rec_hdr_fits),
         .trail_check_o       (trail_check),
         .trail_done_i        (trail_done),
         .bin_req_o           (bin_req),
@@ -308,6 +312,19 @@ module port_env
   bit trail_fail;
   logic end_accept;
   int trail_count;
+
+  // record writer model: the capacity check of each block's header, in walk order
+  typedef struct {
+    int seq;
+    int job;
+    longint due;
+  } rec_hdr_t;
+
+  rec_hdr_t rec_q[$];
+  bit rec_fits[int];
+  bit rec_over[NumJobs];
+  int rec_overflows;
+  logic rec_overflow_now;
 
   // walk model state
   bit walk_busy;
@@ -757,6 +774,13 @@ module port_env
                    ));
             end else if (exp.op != SynResidual && syn_rsp.value != exp.value) begin
               fail($sformatf("%s value %h, expected %h", exp.op.name(), syn_rsp.value, exp.value));
+            end else if (!Encoder && exp.op == SynResidual && syn_rsp.status == RspOk &&
+                         !(rec_fits.exists(exp.seq) && rec_fits[exp.seq])) begin
+              fail($sformatf(
+                   "block of job %0d answered %s before its records passed the capacity check",
+                   exp.job,
+                   syn_rsp.status.name()
+                   ));
             end else if (exp.op == SynResidual &&
                          (syn_rsp.cbf != exp.cbf || syn_rsp.sb_count != exp.sb_count)) begin
               fail($sformatf(
@@ -907,6 +931,7 @@ module port_env
           end
         end
         if (pend_q.size() != 0 || walk_busy) fail("snapshot with bins in flight");
+        if (!Encoder && rec_q.size() != 0) fail("snapshot while a block awaits its record check");
       end
     end
   end
@@ -957,7 +982,7 @@ module port_env
       trail_fail <= 1'b0;
       trail_count <= 0;
     end else begin
-      inject <= walk_fail_pending || trail_fail;
+      inject <= walk_fail_pending || trail_fail || rec_overflow_now;
       if (running && kinds[run_job] == JobHostAbort && host_abort_at[run_job] == 0) begin
         inject <= 1'b1;
       end
@@ -969,6 +994,7 @@ module port_env
       trail_fail <= 1'b0;
       if (trail_check || (Encoder && end_accept)) begin
         if (!running) fail("end of the slice without a job");
+        if (rec_q.size() != 0) fail("trailing check before every block's records were checked");
         trail_count <= $urandom_range(4, 9);
         trail_fail  <= running && kinds[run_job] == JobTrailError;
       end else if (trail_count > 0) begin
@@ -982,7 +1008,7 @@ module port_env
   // engine model
 
   // the encoder engine stays busy for a few cycles after each request, as its queue drains
-  assign eng_idle = (pend_q.size() == 0) && !walk_busy;
+  assign eng_idle = (pend_q.size() == 0) && !walk_busy && (rec_q.size() == 0);
   assign walk_idle = !walk_busy;
   assign end_accept = Encoder && bin_req_valid && bin_req_ready && enc_req.kind == BinTerminate &&
       enc_req.count != 5'(WalkMark) && enc_req.term != TermPcm && enc_req.value[0];
@@ -1057,6 +1083,9 @@ module port_env
           own_exp_t own;
           item.walk = 1'b0;
           if (walk_busy) fail("own request while a residual block is open");
+          if (!Encoder && rec_q.size() != 0) begin
+            fail("own request while a block awaits its record check");
+          end
           if (walk_exp_q.size() != 0 && !walk_exp_q[0].is_unit && walk_exp_q[0].job == run_job &&
               own_q.size() != 0 && walk_exp_q[0].seq < own_q[0].seq) begin
             fail("own request ahead of an earlier residual block");
@@ -1216,6 +1245,44 @@ module port_env
         walk_busy <= 1'b0;
         walk_req_valid <= 1'b0;
         walk_out <= 0;
+      end
+    end
+  end
+
+  // Each block that the walk ends is checked against the record capacity after a random delay,
+  // one header per cycle at most. In walk error jobs a header may fail the check, which fails
+  // every later header of the job and aborts it, as an overflow does.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_hdr_done <= 1'b0;
+      rec_hdr_fits <= 1'b0;
+      rec_overflow_now <= 1'b0;
+      rec_q.delete();
+    end else begin
+      rec_hdr_t hdr;
+      rec_hdr_done <= 1'b0;
+      rec_hdr_fits <= 1'b0;
+      rec_overflow_now <= 1'b0;
+      if (!Encoder && (avc_done_valid || hevc_done_valid)) begin
+        hdr.seq = walk_seq;
+        hdr.job = run_job;
+        hdr.due = cycle + (($urandom_range(0, 7) == 0) ? $urandom_range(10, 60) :
+                                                          $urandom_range(1, 6));
+        if (rec_q.size() != 0 && rec_q[$].due > hdr.due) hdr.due = rec_q[$].due;
+        rec_q.push_back(hdr);
+      end
+      if (drain) begin
+        rec_q.delete();
+      end else if (rec_q.size() != 0 && rec_q[0].due <= cycle) begin
+        hdr = rec_q.pop_front();
+        if (kinds[hdr.job] == JobWalkError && !rec_over[hdr.job] && $urandom_range(0, 3) == 0) begin
+          rec_over[hdr.job] = 1'b1;
+          rec_overflows++;
+          rec_overflow_now <= running && hdr.job == run_job;
+        end
+        rec_fits[hdr.seq] = !rec_over[hdr.job];
+        rec_hdr_done <= 1'b1;
+        rec_hdr_fits <= !rec_over[hdr.job];
       end
     end
   end
@@ -1406,6 +1473,10 @@ module port_env
       $display("%s: snapshot copies %0d, jobs with a disabled set %0d",
                Encoder ? "encoder" : "decoder", copies, invalid);
       if (copies == 0 || invalid == 0) fail("no snapshot copy or no disabled set");
+    end
+    if (!Encoder) begin
+      $display("decoder: jobs with a header failing the record check %0d", rec_overflows);
+      if (rec_overflows == 0) fail("no header failed the record check");
     end
     if (stall_cycles[0] == 0 || stall_cycles[1] == 0 || stall_cycles[3] == 0 ||
         stall_cycles[4] == 0 || stall_cycles[5] == 0 || stall_cycles[6] == 0) begin

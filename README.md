@@ -294,9 +294,11 @@ its interface specification allows.
   and keeps a timed-out burst until its response comes, so until that reset a
   late or lost response can charge read data, errors or saved-set flags to a
   later job.
-- In a decoder job that ends with an error, the sub-block beats of the block
-  still open can be written without its header, and completion word 3 counts
-  the header's slot. The records of every block answered `RspOk` are complete.
+- In a decoder job that ends with an error, the sub-block beats of a block
+  not answered `RspOk` (the one still open, or the one whose records overflow
+  the capacity) can be written without its header, and completion word 3
+  counts the header's slot. The records of every block answered `RspOk` are
+  complete.
 - `make gate-sim` leaves out the testbench's probes into the RTL hierarchy,
   so the context bank checks and stall counts of the RTL runs are not made on
   a netlist.

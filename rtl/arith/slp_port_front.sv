@@ -238,8 +238,9 @@ module slp_port_front
   assign running = (state_q == JobRunning);
   assign ordered = rob_empty && walk_idle_i && !eng_init_i;
 
-  // abort, own error or drain ends every owed response of the job. A SynAbort is taken only
-  // when nothing is owed and must keep its RspOk, so it does not kill.
+  // Abort, own error or drain ends every owed response of the job, except that a decoder
+  // block waiting for its header check keeps its own outcome unless the drain ends it. A
+  // SynAbort is taken only when nothing is owed and must keep its RspOk, so it does not kill.
   assign kill = drain_i ||
       (abort_i && (state_q == JobRunning || state_q == JobEnding ||
                    (state_q == JobFailed && !abort_seen_q))) ||

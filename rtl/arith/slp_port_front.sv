@@ -230,7 +230,6 @@ module slp_port_front
   logic resid_push;
   logic resid_valid;
   logic resid_ready;
-  logic resid_pop;
   logic resid_room;
   logic [$clog2(ResidDepth+1)-1:0] resid_count;
 
@@ -505,7 +504,6 @@ module slp_port_front
   assign avc_resid_valid_o = resid_valid && running && !is_hevc;
   assign hevc_resid_valid_o = resid_valid && running && is_hevc;
   assign resid_ready = is_hevc ? hevc_resid_ready_i : avc_resid_ready_i;
-  assign resid_pop = resid_valid && running && resid_ready;
 
   assign walk_done = is_hevc ? hevc_done_valid_i : avc_done_valid_i;
   assign walk_done_cbf = is_hevc ? hevc_done_cbf_i : avc_done_cbf_i;

@@ -561,6 +561,102 @@ bitstream: the last position prefix is truncated unary with cMax
 (log2 size << 1) - 1 and its suffix has a fixed length, so every coded value
 lies inside the block. The check guards the walk and has no directed test.
 
+Port ordering, record and position tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests pin down rules where a design can be right in random traffic
+and wrong at one alignment: the W data of a burst, the order of responses
+around an error, the capacity check of a block's records, the error position
+and the watchdog budget of a block. Each failed on an RTL that broke its
+rule.
+
+.. list-table:: Ordering, record and position tests
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Builds
+     - What it checks
+   * - ``slice_beat_race``
+     - enc
+     - a 522-byte slice (260 bypass requests of 16 bins and an end of slice)
+       streamed at 2 cycles of latency with every channel prompt, with eight
+       sets of bin values, each job first after a pin reset; every W beat as
+       it is sent, the slice in memory, the bytes past it and the completion
+       record
+   * - ``slice_beat_sweep``
+     - enc
+     - slice lengths over every byte offset of a 16-beat burst at latencies
+       1 to 4 under four response timings, random lengths and buffer
+       offsets, then 16 throughput-workload jobs at latency 100, with the
+       checks of ``slice_beat_race``
+   * - ``slice_burst_abort``
+     - enc
+     - ``CTRL.ABORT`` 0 to 15 cycles after the first W beat of a slice burst,
+       and the watchdog ending 16x16 and 32x32 jobs at swept budgets; the
+       code, flags and responses, no byte below word 2 sent wrong, and an
+       exact job after each
+   * - ``record_beat_sweep``
+     - dec
+     - record streams of 18 to 49 beats at latencies 1 to 4 under four
+       response timings, with saved sets; every record beat as it is sent
+   * - ``record_overflow_fit``
+     - dec
+     - an 8x8 block, a 16x16 block of four sub-blocks, a regular bin and an
+       end of slice at record capacities 176 and 160, in lockstep at latency
+       4: the 16x16 block is answered ``RspAborted`` and the job ends
+       ``ErrRecordOverflow``; the records of answered blocks are complete
+   * - ``record_overflow_sweep``
+     - dec
+     - H.265 blocks of every size and H.264 blocks, the capacity stepped by
+       16 bytes from the block's header slot to one beat past its fit, in
+       lockstep and streamed; every response, code, flag, word 3 and word 6
+   * - ``order_request_cut``
+     - both
+     - a request with a bad field (bypass count 0, terminate kind 3, op code
+       12) or a begin after three requests streamed at latency 3; the
+       requests before it are answered ``RspOk`` with their bins and the
+       rest ``RspAborted``
+   * - ``order_block_cut``
+     - both
+     - the same after a 32x32 block, which is coded and answered ``RspOk``
+   * - ``order_record_cut``
+     - enc
+     - four 32x32 blocks whose fourth header has a bad marker, or whose
+       record length covers three; the third block is answered ``RspOk``
+   * - ``order_record_count``
+     - enc
+     - six 4x4 blocks whose third lists an empty sub-block; word 6 is 3
+   * - ``order_random``
+     - both
+     - mixed requests and blocks of both standards, then one bad field, op
+       code, early begin, record marker, record underrun, empty sub-block
+       or sign parity violation at a random place; every response and the
+       completion record against the model
+   * - ``errpos_init``
+     - dec
+     - slices too short for the nine bits of the initialization (the
+       one-byte slice 0x40 among them) and initial offsets of 510 and 511,
+       some behind emulation-prevention bytes; word 1 against the model
+   * - ``errpos_steps``
+     - dec
+     - EGk prefixes past the limit at every bit offset of a byte, behind
+       emulation-prevention bytes, in both standards, then level range,
+       underrun, trailing data and terminate value errors; word 1 and word 6
+       against the model, except that the position of an H.265 level range
+       error must lie between the model's and the slice length, because the
+       walk checks the range once the sub-block is complete
+   * - ``wdog_block_budget``
+     - both
+     - ``WDOG_BASE`` and ``WDOG_PER_BYTE`` 0 with ``WDOG_PER_BLOCK`` 2^20 or
+       0xFFFFFFFF, a block after a regular bin, a block first, and an
+       encoder capacity of 0 (``ErrStreamOverflow``, not ``ErrWatchdog``);
+       and a small per-block budget that must fire
+   * - ``wdog_block_random``
+     - both
+     - random clean jobs of both standards with only the per-block term,
+       in lockstep and streamed, none of which may time out
+
 Stress tests
 ~~~~~~~~~~~~
 

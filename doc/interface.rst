@@ -803,7 +803,10 @@ and a block that does not fit is answered ``RspAborted``. Later residual
 blocks may already have been decoded by then, and are answered
 ``RspAborted`` as well. A job does not end before the records of all its
 blocks have been checked. In a job that ends with an error, the records of
-every block answered ``RspOk`` are complete. Sub-block beats of a block not
+every block answered ``RspOk`` are complete, except after an error response
+to a record write. That response can arrive after its block was answered,
+because blocks are not held for B responses, and the host then discards the
+job's records. Sub-block beats of a block not
 answered ``RspOk`` (one still open when the job ends, or the one that does
 not fit) can be written without its header, and word 3 of the completion
 record then counts the header's slot, so a host reads the records of a

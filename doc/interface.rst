@@ -704,7 +704,10 @@ Completion records of 32 bytes go to ``CMPL_BASE + 32 * CMPL_HEAD[3:0]``.
      - 
      - 0 when the job has no error; otherwise the byte position of the
        first error. Decoder: slice bytes (as stored)
-       that hold bits consumed up to and including the failing step.
+       that hold bits consumed up to and including the failing step. For
+       an H.265 level out of range the failing step is the last bin of the
+       sub-block that holds the level, because the range is checked once
+       the sub-block, and with it a hidden sign, is complete.
        Encoder overflow: the capacity plus one, the position of the first
        byte that did not fit. Other encoder errors: the bytes produced when
        the error was detected, which trails the bins coded before the error

@@ -402,7 +402,10 @@ capacity when a block ends. Bin counts and word 2 of a failed job may differ
 from the engine's by the bins between the cause and its detection, but
 ``err_pos`` may not. It covers the bits up to and including the failing step,
 which is the bin that completes the coefficient for a level out of range and
-the first excess one for a prefix that is too long.
+the first excess one for a prefix that is too long. The one exception is an
+H.265 level out of range, whose failing step in the engine is the last bin of
+its sub-block (interface specification, completion record word 1), so the
+engine's position can be larger than the model's.
 
 Decoder checks
 ~~~~~~~~~~~~~~

@@ -645,7 +645,7 @@ rule.
        underrun, trailing data and terminate value errors; word 1 and word 6
        against the model, except that the position of an H.265 level range
        error must lie between the model's and the slice length, because the
-       walk checks the range once the sub-block is complete
+       engine's failing step is then the last bin of the sub-block
    * - ``wdog_block_budget``
      - both
      - ``WDOG_BASE`` and ``WDOG_PER_BYTE`` 0 with ``WDOG_PER_BLOCK`` 2^20 or

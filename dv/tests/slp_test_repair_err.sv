@@ -89,8 +89,7 @@ module slp_test_repair_err;
     job.expect_code = job.model_result.err;
 
     // The walk checks an H.265 level's range once its sub-block is complete, and the
-    // model as soon as the level is, so the engine's position may lie further on
-    // (reference model document, Positions and counts).
+    // model as soon as the level is, so the engine's position may lie further on.
     if (script.standard == StdHevc && job.model_result.err == ErrLevelRange)
       bounded_jobs.push_back(job);
     else job.check_err_pos = 1;

@@ -298,7 +298,19 @@ its interface specification allows.
   not answered `RspOk` (the one still open, or the one whose records overflow
   the capacity) can be written without its header, and completion word 3
   counts the header's slot. The records of every block answered `RspOk` are
-  complete.
+  complete, unless a record write gets an error response, which can arrive
+  after its block was answered.
+- An error that the H.265 decoder walk finds after it has taken the next
+  block (a level range error, which is checked at the end of its sub-block)
+  may count that next block in word 6 as well, and an engine error in the
+  first bins of a block may in principle arrive while the header of the
+  block before it is still in the record stage. Review found both; no test
+  sends either case.
+- The reference model answers the begin of a job whose initial offset is
+  510 or 511 `RspAborted`, where the interface specification answers it
+  `RspOk`, and gives an encoder overflow's position as the capacity rather
+  than the capacity plus one. The tests that meet these cases expect the
+  specification's values.
 - `make gate-sim` leaves out the testbench's probes into the RTL hierarchy,
   so the context bank checks and stall counts of the RTL runs are not made on
   a netlist.
@@ -310,6 +322,9 @@ its interface specification allows.
   layout and no proof, no netlist of the whole block is proved equal to its
   RTL, and paths between units are timed after routing only against the
   constraints' port delays and with ideal clocks in the block's synthesis.
+  Their hold is therefore timed only against the port budgets of each
+  unit's own layout, never with the units joined and their clock trees in
+  place.
 - A path runs combinationally from `req_i` to `prdata_o` (an item taken
   changes `STATUS.BUSY` in the same cycle). It meets timing in the block's
   synthesis (+313.4 ps with ideal clocks), but no layout times it in one

@@ -3,7 +3,9 @@
 # timed-out proof, or a missing tool, fails the target.
 
 FORMAL_BUILD := $(abspath $(BUILD))/formal
-FORMAL_TIME_LIMIT ?= 600
+# rdo/core_cover took 597 s with every proof running at once beside other work, so the
+# limit leaves twice the room
+FORMAL_TIME_LIMIT ?= 1200
 
 FORMAL_TASKS := \
 	fifo/prove fifo/cover \

@@ -326,18 +326,16 @@ of the RTL runs are not made on a netlist.
 Results
 -------
 
-Every figure below was measured on commit 646484a, release 1.0. Later
-commits change documents and scripts that report or prove, never the RTL, the
-constraints or the layout settings. ``make pnr`` ran as ``make -k -j4 pnr
-PNR_CORES=4`` beside other work on an eight-core machine and took 62 minutes
-for both builds and all fourteen units.
-
-The whole builds were laid out and proved again later, with their units kept
-as modules, on the RTL of 449b5e0, whose H.264 walk can take its neighbor
-flags from the unit. ``make pnr-build-enc PNR_CORES=3`` and ``make
-pnr-build-dec PNR_CORES=3`` ran one after the other beside other work on the
-same machine. The rows of the two builds in the layout table, and the proofs
-below it, are from these runs. The units laid out alone were not run again.
+Every figure below was measured on the RTL of commit 779cf20, with the
+constraints and layout settings that commit d8648da introduced and that have
+not changed since. Synthesis, the gate-level runs, both whole builds and the
+units whose RTL changed after d8648da (``slp_job``, ``slp_err``,
+``slp_bits_dec``, ``slp_arith_dec``, ``slp_port_dec``, ``slp_avc_dec``,
+``slp_hevc_dec``, ``slp_port_enc``, ``slp_hevc_enc``) ran on 779cf20. The
+other units (``slp_ctx``, ``slp_nbr``, ``slp_bits_enc``, ``slp_arith_enc``,
+``slp_avc_enc``), whose RTL is the same on both commits, ran on d8648da. The
+targets of ``make pnr`` ran in two calls with ``PNR_CORES=2``, three or four
+at a time beside other work on an eight-core machine.
 
 Synthesis of the builds (``make synth``):
 
@@ -349,28 +347,28 @@ Synthesis of the builds (``make synth``):
      - ``slp_cabac_enc``
      - Target
    * - cells
-     - 190,446
-     - 143,228
+     - 187,857
+     - 142,602
      -
    * - registers
-     - 39,707
-     - 32,631
+     - 39,817
+     - 32,683
      -
    * - cell area
-     - 28,946.9 um2
-     - 22,697.8 um2
+     - 28,930.6 um2
+     - 22,696.6 um2
      -
    * - slack by the layout estimate
-     - +44 ps
-     - +15 ps
+     - +28 ps
+     - +2 ps
      - forecast only
    * - worst slack, ideal clocks (``wns.rpt``)
-     - -120.4 ps
-     - 0 ps or more
+     - -147.0 ps
+     - -124.1 ps
      - forecast only
    * - total negative slack, ideal clocks (``tns.rpt``)
-     - -3,944.4 ps
-     - 0 ps
+     - -4,975.4 ps
+     - -669.2 ps
      - forecast only
    * - macros
      - one ``fakeram7_256x32`` in ``u_core.u_nbr``, three
@@ -384,9 +382,11 @@ Synthesis of the builds (``make synth``):
 The synthesis slack is a forecast. The routed whole builds are the measure of
 the 333 MHz clock. The decoder's latest path with ideal clocks runs from the
 H.265 request walk's state register (``u_hevc.u_req.state_q``) into the
-context stage's row register (``u_arith.u_ctx/a_row_q``). After routing the
-same path group (``context_stage`` of ``syn/checks.tcl``) has +401.7 ps at
-WC.
+context stage's row register (``u_arith.u_ctx/a_row_q``), and the encoder's
+from the engine's range register (``u_arith.range_q``) into its output
+sequencer (``u_arith.u_out.seq_q``), a unit whose RTL has not changed since
+its synthesis met. After routing, each whole build meets setup at WC by more
+than 360 ps.
 
 Area by unit
 ~~~~~~~~~~~~
@@ -402,65 +402,65 @@ The second pass of ``make synth`` keeps every module and counts by instance.
      - Encoder cells
      - Encoder area
    * - ``u_arith`` (engine)
-     - 56,698
-     - 7,923.8 um2
-     - 38,351
-     - 5,429.0 um2
+     - 57,919
+     - 8,072.8 um2
+     - 38,626
+     - 5,424.5 um2
    * - ``u_port`` (syntax port)
-     - 3,147
-     - 492.6 um2
-     - 2,789
-     - 437.9 um2
+     - 3,421
+     - 526.3 um2
+     - 2,704
+     - 436.7 um2
    * - ``u_bits``
-     - 3,258
-     - 438.4 um2
-     - 3,237
-     - 492.8 um2
+     - 3,254
+     - 438.3 um2
+     - 3,077
+     - 484.6 um2
    * - ``u_avc``
-     - 3,346
-     - 559.8 um2
-     - 2,855
-     - 439.4 um2
+     - 3,354
+     - 558.5 um2
+     - 2,798
+     - 436.0 um2
    * - ``u_hevc``
-     - 29,773
-     - 4,433.2 um2
-     - 15,398
-     - 2,080.5 um2
+     - 29,776
+     - 4,426.2 um2
+     - 15,787
+     - 2,111.4 um2
    * - ``u_core.u_job``
-     - 56,602
-     - 10,182.6 um2
-     - 46,233
-     - 8,599.7 um2
+     - 56,185
+     - 10,151.3 um2
+     - 45,316
+     - 8,582.3 um2
    * - ``u_core.u_ctx``
-     - 24,532
-     - 3,870.5 um2
-     - 27,640
-     - 4,084.6 um2
+     - 24,413
+     - 3,875.0 um2
+     - 27,307
+     - 4,068.0 um2
    * - ``u_core.u_err``
-     - 2,306
-     - 407.4 um2
-     - 2,368
-     - 415.7 um2
+     - 2,398
+     - 431.2 um2
+     - 2,389
+     - 433.9 um2
    * - ``u_core.u_nbr``
-     - 295
-     - 391.7 um2
-     - 296
+     - 291
+     - 391.6 um2
+     - 294
      - 391.7 um2
    * - ``u_core`` glue and reset synchronizers
-     - 443
-     - 33.4 um2
-     - 382
-     - 31.0 um2
+     - 406
+     - 32.0 um2
+     - 403
+     - 34.0 um2
    * - top level
-     - 16,307
-     - 1,401.0 um2
-     - 3,679
-     - 295.3 um2
+     - 15,725
+     - 1,349.9 um2
+     - 3,901
+     - 293.5 um2
    * - total
-     - 196,707
-     - 30,134.4 um2
-     - 143,228
-     - 22,697.8 um2
+     - 197,142
+     - 30,253.2 um2
+     - 142,602
+     - 22,696.6 um2
 
 The top-level row holds logic that the optimisation moved over the module
 borders, most of it from the decoder's engine and walks.
@@ -497,25 +497,25 @@ in the router's DRC report, and met setup and hold at both corners
      - +9.2 ps
      - proved unit by unit, see below
    * - ``slp_job``
-     - 60,140
-     - +210.8 ps
-     - +700.2 ps
-     - +38.9 ps
-     - +9.1 ps
+     - 60,146
+     - +346.9 ps
+     - +756.9 ps
+     - +46.0 ps
+     - +11.2 ps
      - proved
    * - ``slp_err``
-     - 2,327
-     - +411.3 ps
-     - +1,239.4 ps
-     - +27.3 ps
-     - +12.1 ps
+     - 2,470
+     - +397.8 ps
+     - +1,065.6 ps
+     - +15.5 ps
+     - +10.6 ps
      - proved
    * - ``slp_ctx``
      - 36,426
-     - +259.4 ps
-     - +722.3 ps
-     - +69.1 ps
-     - +21.4 ps
+     - +257.5 ps
+     - +721.0 ps
+     - +69.0 ps
+     - +21.3 ps
      - proved
    * - ``slp_nbr``
      - 312
@@ -526,73 +526,73 @@ in the router's DRC report, and met setup and hold at both corners
      - proved
    * - ``slp_bits_dec``
      - 3,249
-     - +676.9 ps
-     - +1,050.2 ps
-     - +31.7 ps
+     - +677.8 ps
+     - +1,045.5 ps
+     - +31.9 ps
      - +24.6 ps
      - proved
    * - ``slp_arith_dec``
-     - 38,801
-     - +182.6 ps
-     - +676.8 ps
-     - +67.9 ps
-     - +20.6 ps
+     - 38,706
+     - +161.3 ps
+     - +662.0 ps
+     - +68.3 ps
+     - +20.7 ps
      - proved
    * - ``slp_port_dec``
-     - 3,552
-     - +547.6 ps
-     - +856.4 ps
-     - +29.7 ps
-     - +14.1 ps
+     - 3,754
+     - +571.2 ps
+     - +864.4 ps
+     - +20.4 ps
+     - +12.9 ps
      - proved
    * - ``slp_avc_dec``
      - 4,122
-     - +326.3 ps
-     - +748.7 ps
-     - +42.3 ps
+     - +326.8 ps
+     - +748.9 ps
+     - +41.0 ps
      - +14.3 ps
      - proved
    * - ``slp_hevc_dec``
-     - 38,111
-     - +125.0 ps
-     - +655.9 ps
-     - +49.5 ps
-     - +11.3 ps
+     - 37,907
+     - +129.2 ps
+     - +652.2 ps
+     - +51.4 ps
+     - +12.4 ps
      - proved
    * - ``slp_bits_enc``
      - 3,124
-     - +1,045.2 ps
+     - +1,045.3 ps
      - +1,579.5 ps
      - +31.5 ps
-     - +18.3 ps
+     - +18.4 ps
      - proved
    * - ``slp_arith_enc``
      - 32,899
-     - +572.6 ps
+     - +573.4 ps
      - +883.8 ps
-     - +55.9 ps
-     - +14.4 ps
+     - +56.0 ps
+     - +14.5 ps
      - proved
    * - ``slp_port_enc``
-     - 3,155
-     - +577.8 ps
-     - +865.5 ps
-     - +27.4 ps
-     - +16.4 ps
+     - 3,173
+     - +492.8 ps
+     - +824.7 ps
+     - +16.0 ps
+     - +13.7 ps
      - proved
    * - ``slp_avc_enc``
-     - 3,199
-     - +868.8 ps
-     - +1,006.7 ps
-     - +24.6 ps
-     - +17.5 ps
+     - 3,178
+     - +719.1 ps
+     - +944.4 ps
+     - +25.3 ps
+     - +17.8 ps
      - proved
    * - ``slp_hevc_enc``
-     - 15,849
-     - +749.1 ps
-     - +947.5 ps
-     - +49.5 ps
-     - +12.9 ps
+     - 15,863
+     - +755.4 ps
+     - +955.9 ps
+     - +52.0 ps
+     - +13.6 ps
      - proved
 
 Total setup and hold slack is 0 ps at both corners in every layout. The cells
@@ -709,12 +709,13 @@ Not run or not passed
   but no single run has yet ended with all nineteen (see Layout under
   Results). The RTL step of ``slp_job`` needs the proof without hints and
   that of ``slp_arith_dec`` the proof with hints.
-* The units laid out alone were not laid out or proved again on the RTL of
-  449b5e0. Their rows are those of release 1.0.
-* The ideal-clock slack of synthesis is negative in the decoder (-120.4 ps,
-  total -3,944.4 ps, ``make synth``). It is a forecast. The routed whole
-  decoder meets setup at WC by 320.7 ps, and the path group of the failing
-  paths (``context_stage``) by 401.7 ps.
+* The ideal-clock slack of synthesis is negative in the decoder (-147.0 ps,
+  total -4,975.4 ps) and the encoder (-124.1 ps, total -669.2 ps, ``make
+  synth``). It is a forecast. The routed whole builds meet setup at WC by
+  384.2 ps and 368.5 ps.
+* The hold of paths between units laid out alone is timed only against the
+  port budgets of each layout. Between the CABAC units the whole-build
+  layouts time it; between the units of ``slp_rdo`` no run does.
 * The netlists run only ``smoke`` and the two ``random`` mixes, and without
   the probes of the testbench (``SLP_GATES``).
 * DRC and LVS of the GDS by KLayout were not run. The DRC figure is that of the
@@ -727,12 +728,10 @@ slp_rdo
 layout settings (``pnr/config.mk``) as the CABAC builds, unchanged. Its
 targets are in ``syn/rdo.mk``: ``make synth-rdo``, ``make pnr-rdo`` and
 ``make gate-sim-rdo``, which ``make synth``, ``make pnr`` and ``make
-gate-sim`` also run. The figures below were measured on commit e636f37. The
-layouts of ``slp_rdo_store``, ``slp_rdo_cost``, ``slp_rdo_mem`` and
-``slp_rdo_pick`` ran on eae6141, whose RTL differs from e636f37 only in
-``slp_rdo_port``. The layout of ``slp_rdo_port`` was run again on 26987b4,
-which sizes the port's candidate tables to every overlay number and is the
-last change of the block's RTL.
+gate-sim`` also run. Synthesis, the gate-level runs and the layout of
+``slp_hevc_enc_rdo`` were measured on commit 779cf20. The six units of the
+block and ``slp_avc_enc_rdo`` were laid out on d8648da, whose RTL of these
+units is that of 779cf20, with the same constraints.
 
 Synthesis of the block
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -750,16 +749,16 @@ in flops).
      - ``slp_rdo``
      - Target
    * - cells
-     - 171,804
+     - 172,540
      -
    * - registers
-     - 35,482
+     - 35,486
      -
    * - cell area
-     - 25,200.0 um2
+     - 25,272.9 um2
      -
    * - worst slack, ideal clocks (``wns.rpt``)
-     - +146.6 ps
+     - +44.0 ps
      - 0 ps or more
    * - total negative slack, ideal clocks (``tns.rpt``)
      - 0 ps
@@ -771,15 +770,18 @@ in flops).
      - none
      - none
 
-With ideal clocks the latest path runs in the H.265 walk, from the fill
-count of its emit buffer (``u_hevc.u_emit.buffer_count_q``) into the buffer.
-The worst slack into each unit is +146.6 ps in ``u_hevc``, +170.0 ps in
-``u_port``, +258.0 ps in ``u_pick``, +279.1 ps in ``u_mem``, +552.0 ps in
-``u_cost``, +604.7 ps in ``u_store``, +661.5 ps in ``u_regs`` and +719.3 ps in
-``u_avc``. By the layout estimate the latest path is the cost engine's row select
-(``u_cost.cost_group_q`` to ``u_cost.cost_row_q``), whose select nets drive up
-to 228 loads each. The block also has a path from a port to a port, from
-``req_i`` to ``prdata_o`` (+313.4 ps with ideal clocks).
+With ideal clocks the latest path runs in the request port, into its count
+of owed results (``u_port.owed_q``). The worst slack into each unit is
++44.0 ps in ``u_port``, +140.9 ps in ``u_hevc``, +169.5 ps in ``u_pick``,
++464.2 ps in ``u_mem``, +597.7 ps in ``u_store``, +640.6 ps in ``u_regs``,
++659.2 ps in ``u_avc`` and +702.5 ps in ``u_cost``. By the layout estimate
+the latest path runs from the port's queue output (``u_port.u_queue.out_q``)
+to the store's read state (``u_store.rd_state_q``), with +66.5 ps. No unit
+of the block but the H.265 walk changed since the synthesis before, which
+had +146.6 ps, so the difference is mostly the optimisation's own spread.
+The block also has a path from a port to a port, from ``req_i`` to
+``prdata_o``. Every path into ``prdata_o`` has +364.2 ps or more with ideal
+clocks.
 
 The second pass of ``make synth-rdo`` counts cells by instance.
 
@@ -791,45 +793,45 @@ The second pass of ``make synth-rdo`` counts cells by instance.
      - Registers
      - Area
    * - ``u_store``
-     - 88,913
+     - 89,720
      - 15,889
-     - 12,693.0 um2
+     - 12,759.5 um2
    * - ``u_cost``
-     - 36,602
+     - 36,560
      - 9,000
-     - 5,327.4 um2
+     - 5,327.0 um2
    * - ``u_hevc``
-     - 15,308
+     - 15,277
      - 2,408
-     - 2,067.7 um2
+     - 2,067.4 um2
    * - ``u_mem``
-     - 14,944
+     - 15,015
      - 4,387
-     - 2,616.3 um2
+     - 2,620.4 um2
    * - ``u_pick``
-     - 6,493
+     - 6,366
      - 2,029
-     - 1,121.2 um2
+     - 1,119.9 um2
    * - ``u_port``
-     - 3,391
-     - 866
-     - 544.9 um2
+     - 3,429
+     - 870
+     - 550.7 um2
    * - ``u_avc``
-     - 2,639
+     - 2,692
      - 546
-     - 405.4 um2
+     - 407.7 um2
    * - ``u_regs``
      - 1,242
      - 355
-     - 214.6 um2
+     - 214.8 um2
    * - ``u_rst_sync`` and top level
-     - 2,272
+     - 2,239
      - 2
-     - 209.6 um2
+     - 205.4 um2
    * - total
-     - 171,804
-     - 35,482
-     - 25,200.0 um2
+     - 172,540
+     - 35,486
+     - 25,272.9 um2
 
 Layout by unit
 ~~~~~~~~~~~~~~
@@ -867,8 +869,8 @@ RTL.
      - proved
    * - ``slp_rdo_cost``
      - 36,914
-     - +784.8 ps
-     - +971.7 ps
+     - +787.7 ps
+     - +972.6 ps
      - +56.8 ps
      - +14.9 ps
      - proved
@@ -881,46 +883,46 @@ RTL.
      - proved
    * - ``slp_rdo_pick``
      - 7,316
-     - +811.0 ps
-     - +975.5 ps
-     - +43.5 ps
-     - +9.6 ps
+     - +811.3 ps
+     - +975.6 ps
+     - +43.0 ps
+     - +9.5 ps
      - proved
    * - ``slp_rdo_port``
      - 4,404
-     - +569.8 ps
-     - +869.5 ps
-     - +33.8 ps
-     - +15.2 ps
+     - +559.0 ps
+     - +864.3 ps
+     - +12.2 ps
+     - +10.5 ps
      - proved
    * - ``slp_rdo_regs``
      - 1,511
-     - +645.0 ps
-     - +901.8 ps
-     - +29.0 ps
-     - +22.7 ps
+     - +645.3 ps
+     - +901.9 ps
+     - +29.2 ps
+     - +22.6 ps
      - proved
    * - ``slp_hevc_enc_rdo``
      - 15,698
-     - +748.4 ps
-     - +948.8 ps
-     - +47.6 ps
-     - +11.3 ps
+     - +748.7 ps
+     - +948.9 ps
+     - +49.2 ps
+     - +11.2 ps
      - proved
    * - ``slp_avc_enc_rdo``
      - 3,064
-     - +770.9 ps
-     - +971.1 ps
-     - +21.1 ps
-     - +18.1 ps
+     - +764.3 ps
+     - +958.2 ps
+     - +22.3 ps
+     - +18.0 ps
      - proved
 
 Total setup and hold slack is 0 ps at both corners in every layout. The
 worst setup path of ``slp_rdo_store`` at WC is the base read, which returns
 a beat in the cycle of its index (``base_rd_index_i`` to ``base_rd_o``).
-With ``PNR_CORES=3``, ``slp_rdo_store`` took 16 minutes from synthesis to the
-end of its proof, ``slp_rdo_port`` 3 minutes, and every other unit less than
-four minutes.
+With ``PNR_CORES=2`` and three layouts at a time, ``slp_rdo_store`` took 25
+minutes from synthesis to the end of its proof, ``slp_rdo_cost`` 8 and
+``slp_hevc_enc_rdo`` 8, and every other unit less than seven minutes.
 
 On e636f37 the proof of ``slp_rdo_port`` ended after 23 minutes without an
 answer (exit 2). Its reference had bits that the RTL leaves unknown, where

@@ -483,19 +483,19 @@ in the router's DRC report, and met setup and hold at both corners
      - Hold BC
      - Equivalence
    * - ``slp_cabac_dec``
-     - 201,599
-     - +149.7 ps
-     - +660.5 ps
-     - +45.6 ps
-     - +10.2 ps
+     - 201,344
+     - +384.2 ps
+     - +771.7 ps
+     - +46.5 ps
+     - +7.9 ps
      - see below
    * - ``slp_cabac_enc``
-     - 148,762
-     - +360.1 ps
-     - +775.4 ps
-     - +41.1 ps
-     - +9.2 ps
-     - proved unit by unit, see below
+     - 149,513
+     - +368.5 ps
+     - +763.7 ps
+     - +46.6 ps
+     - +10.3 ps
+     - see below
    * - ``slp_job``
      - 60,146
      - +346.9 ps
@@ -596,41 +596,20 @@ in the router's DRC report, and met setup and hold at both corners
      - proved
 
 Total setup and hold slack is 0 ps at both corners in every layout. The cells
-of a whole build are those of its synthesis with the units kept as modules,
-5.9 % (decoder) and 3.9 % (encoder) more than the flat netlists of release
-1.0 in the table above. After layout the decoder holds 232,786 cells and the
-encoder 164,694, without fill and tap cells. The worst setup path at WC of each whole build runs
-from ``paddr_i`` through the register read of ``slp_job`` to ``prdata_o``,
-from input port to output port, so it has only the 40 % of the cycle that the
-two port delays leave. The worst hold path at BC ends at a register of the
-H.265 record reader in the decoder (``u_hevc/u_rec.beat_hdr_q[47]``) and at a
-write pin of a read buffer's register file in the encoder. In the flat layouts
-of release 1.0 the worst setup path was a reset recovery check. The whole
-``slp_hevc_enc`` is proved in one piece, in about a minute, because its record
-reader counts the set bits of the header's map over byte counts that it
-registers first.
+of a whole build are those of its synthesis with the units kept as modules.
+After layout the decoder holds 229,639 cells and the encoder 168,532, without
+fill and tap cells. Every output holds its value 50 ps past the edge (the
+minimum output delay of -50 ps), so output hold paths are timed as well. The
+whole ``slp_hevc_enc`` is proved in one piece, because its record reader
+counts the set bits of the header's map over byte counts that it registers
+first.
 
-The routed netlist of the encoder is proved equal to its RTL through the
-hierarchy (``make pnr-build-equiv-enc``): all nineteen proofs passed, for each
-of the nine units the RTL against the unit's module in the synthesized netlist
-and that module against the same module after layout, and the glue against
-the RTL of the top with the units as boxes. They took 9 minutes side by side.
-The longest was that of the RTL against the synthesized ``slp_ctx`` (455 s).
-Every routed module was proved against its synthesized one in under a minute,
-and the glue in about a second. The glue proof runs without the check of
-pulses on clock and reset pins, for the reason given under Layout.
-
-The decoder's layout meets every check, and every one of its nineteen proofs
-has passed, but no single run of ``make pnr-build-equiv-dec`` has yet ended
-with all of them. The target ran three times on the same layout. Without
-hints, the RTL steps of ``slp_job`` (6 minutes) and ``slp_hevc_dec`` passed,
-and that of ``slp_arith_dec`` had no answer after 26 minutes. With hints only,
-``slp_arith_dec`` and ``slp_hevc_dec`` passed, and ``slp_job`` had no answer
-after 24 minutes. The last run, which falls back to a proof without hints
-after 600 s, was still running the RTL steps of these three units when this
-was written. Every other unit passed both steps in every run. The glue proof,
-which the first two runs did not reach, passed by hand with the job of the
-target.
+Each routed build is proved through its hierarchy (``make
+pnr-build-equiv-<variant>``): for each of the nine units the RTL against the
+unit's module in the synthesized netlist and that module against the same
+module after layout, and the glue against the RTL of the top with the units
+as boxes. The units were proved side by side on a machine loaded with other
+layouts and test runs.
 
 .. list-table::
    :header-rows: 1
@@ -639,14 +618,23 @@ target.
      - Decoder
      - Encoder
    * - RTL against the synthesized module, nine units
-     - 9 proved, over two runs
-     - 9 proved
+     - 8 in the target; ``slp_job`` had no answer within 600 s with hints
+       and 3,600 s without, and passed by hand with hints and 2,700 s
+     - 8 in the target; ``slp_job`` as in the decoder
    * - synthesized against the routed module, nine units
-     - 9 proved
+     - 8 in the target; ``slp_job``, which the target had not reached,
+       passed by hand
      - 9 proved
    * - glue: top and ``slp_core`` with the units as boxes
-     - proved by hand, 9 boxes compared at their pins
-     - proved, 9 boxes compared at their pins
+     - proved by hand with the target's inputs
+     - refused: bit 79 of ``job_cfg`` (the top bit of the dependent-slice
+       save address) reaches the inputs of ``u_avc``, ``u_bits`` and
+       ``u_hevc`` undriven, because the layout kept that net only for its
+       pin on ``u_port``; no unit reads the bit
+
+The hand runs used the target's own inputs and settings, with only the
+budget and the hints changed. The glue proofs run without the check of
+pulses on clock and reset pins, for the reason given under Layout.
 
 Three settings of the layout were needed before the routed modules could be
 proved, and each showed up as a refused or failed proof of the encoder. With
@@ -704,11 +692,11 @@ Not run or not passed
 * The glue proof of each whole build does not look for pulses on clock and
   reset pins that the RTL lacks, because no register of the ASAP7 library
   with a clear pin can meet that check (see Layout). The unit proofs make it.
-* ``make pnr-build-equiv-dec`` has not passed in one run. Every proof of the
-  decoder passed in one of its runs, or by hand with the job of the target,
-  but no single run has yet ended with all nineteen (see Layout under
-  Results). The RTL step of ``slp_job`` needs the proof without hints and
-  that of ``slp_arith_dec`` the proof with hints.
+* ``make pnr-build-equiv-dec`` and ``make pnr-build-equiv-enc`` have not
+  passed in one run on 779cf20 (see Layout under Results). The RTL step of
+  ``slp_job`` needed the hints and more than the target's 600 s for them in
+  both builds, and the glue of the routed encoder is refused on an undriven
+  unit input that no unit reads.
 * The ideal-clock slack of synthesis is negative in the decoder (-147.0 ps,
   total -4,975.4 ps) and the encoder (-124.1 ps, total -669.2 ps, ``make
   synth``). It is a forecast. The routed whole builds meet setup at WC by

@@ -23,8 +23,13 @@ transform block through a syntax port, in slice order.
 Release 1.0 is commit 646484a. Since then the H.264 and H.265 encoder walks
 have gained modes that `slp_rdo` uses (parameters `NbrFromUnit`,
 `DrainOnHalt` and `BlockGroups`, and an output `checked_o`), all off or left
-open in the CABAC builds, and the whole builds are laid out with their units
-kept as modules. The figures below name the commit they were measured on.
+open in the CABAC builds, the whole builds are laid out with their units
+kept as modules, and six faults found at the ports and in the constraints
+are repaired: a slice-byte W beat sent before its data, errors of a later
+request cutting earlier ones, a decoder block answered before its records
+passed the capacity check, error positions one byte short, the per-block
+watchdog budget arriving late, and an output hold budget that could not
+fail. The figures below name the commit they were measured on.
 
 ```
         APB4 (host)                                  AXI4 128-bit manager
@@ -169,35 +174,33 @@ is in `tools/README.rst`.
 
 ### CABAC engine
 
-The test and coverage rows were measured by the CI run of commit ad0bc40
-and the mutant row by `make mutants` on 27965f8. The corruption campaign,
-synthesis and gate-level rows are those of release 1.0 (646484a), and the
-whole-build layout and proof rows were measured on the RTL of 449b5e0,
-which differs from ad0bc40 only in the encoder walks' modes that the CABAC
-builds leave off and in the residual range check, which moved into a
-package function without a change of logic.
+The test, coverage and mutant rows were measured by the CI run of commit
+1fec68c. The corruption campaign, synthesis, layout, proof and gate-level
+rows were measured on the RTL of 779cf20, which 1fec68c holds unchanged,
+with the constraints of d8648da; the units whose RTL did not change after
+d8648da were laid out on that commit (`doc/implementation.rst`).
 
 | Figure | Target | Measured | Target name |
 | --- | --- | --- | --- |
 | decoder throughput, H.265 16x16 and 32x32 jobs, QP 22, 100-cycle memory latency | 1.4 bins per cycle | 1.617 | `make top` (test `perf_dec`) |
 | encoder throughput, same workload | 1.8 bins per cycle | 2.301 | `make top` (test `perf_enc`) |
-| decoder throughput, H.264 4:2:0 macroblocks with dense coefficients, 100-cycle memory latency | none set | 1.328 | `make build/tb/sim-dec/perf_avc_dec.res` |
+| decoder throughput, H.264 4:2:0 macroblocks with dense coefficients, 100-cycle memory latency | none set | 1.325 | `make build/tb/sim-dec/perf_avc_dec.res` |
 | encoder throughput, same H.264 workload | none set | 1.569 | `make build/tb/sim-enc/perf_avc_enc.res` |
 | corrupted slices flagged, one random byte each | 95 % of 1,000 | 99.2 % (992) | `make corrupt` |
-| worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.285 | `make corrupt` |
+| worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.283 | `make corrupt` |
 | job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
-| RTL lines and branches covered, CABAC units | 90 % | 99.1 % and 98.3 % | `make coverage` |
+| RTL lines and branches covered, CABAC units | 90 % | 99.2 % and 98.2 % | `make coverage` |
 | cover properties of the RTL and covergroup bins reached, both blocks | every one, or listed with its reason | 19 of 19 properties, 880 of 880 bins | `make coverage` |
 | read and write bursts in flight at most | exactly 8 | 8 and 8 in both builds | `make top` (tests `bursts_rd`, `bursts_wr`) |
-| stall causes and issue cycles against the measured job cycles | equal | equal in `perf_dec` (116,298 cycles) and `perf_enc` (81,642) | `make top` (tests `perf_dec`, `perf_enc`) |
-| syntax port hold of one snapshot, buffer free, from the later of the cycle after its acceptance and the response before it | none set | 36 (decoder), 39 (encoder) | `make top` (test `saved_wpp_dep`) |
-| worst setup slack at WC of the routed whole build, decoder and encoder | 0 ps or more at 3,000 ps | +149.7 ps and +360.1 ps | `make pnr` (`pnr-build-dec`, `pnr-build-enc`) |
-| worst hold slack at BC of the routed whole build, decoder and encoder | 0 ps or more | +10.2 ps and +9.2 ps | `make pnr` |
+| stall causes and issue cycles against the measured job cycles | equal | equal in `perf_dec` (116,330 cycles) and `perf_enc` (81,642) | `make top` (tests `perf_dec`, `perf_enc`) |
+| syntax port hold of one snapshot, buffer free, from the later of the cycle after its acceptance and the response before it | none set | 35 (decoder), 39 (encoder) | `make top` (test `saved_wpp_dep`) |
+| worst setup slack at WC of the routed whole build, decoder and encoder | 0 ps or more at 3,000 ps | +384.2 ps and +368.5 ps | `make pnr` (`pnr-build-dec`, `pnr-build-enc`) |
+| worst hold slack at BC of the routed whole build, decoder and encoder, every output held 50 ps past the edge | 0 ps or more | +7.9 ps and +10.3 ps | `make pnr` |
 | unrouted nets and router DRC violations, both builds and all 14 units | none | none | `make pnr` |
-| units whose routed netlist is proved equal to the RTL | all 14 | all 14 (on 646484a) | `make pnr` |
-| routed whole builds proved equal to the RTL, unit by unit with the glue | both | encoder: all 19 proofs in one run; decoder: each of its 19 proofs passed, but in three runs, the glue by hand (see known issues) | `make pnr` (`pnr-build-equiv-enc`, `pnr-build-equiv-dec`) |
+| units whose routed netlist is proved equal to the RTL | all 14 | all 14 | `make pnr` |
+| routed whole builds proved equal to the RTL, unit by unit with the glue | both | decoder: all 19 proofs passed, three of them only by hand with the target's inputs; encoder: 18 passed (one by hand), the glue refused on one undriven unit input (see known issues) | `make pnr` (`pnr-build-equiv-enc`, `pnr-build-equiv-dec`) |
 | netlist runs from unknown register values (smoke, 30 H.264 and 30 H.265 jobs) | pass | pass on both builds | `make gate-sim` |
-| worst setup slack with ideal clocks at the slow corner, decoder and encoder (forecast) | none; the routed build is the measure | -120.4 ps and met | `make synth` |
+| worst setup slack with ideal clocks at the slow corner, decoder and encoder (forecast) | none; the routed build is the measure | -147.0 ps and -124.1 ps | `make synth` |
 | mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 0 proved, 1 waived (M16) | `make mutants` |
 | RTL files in Verible's format | every one | every one | `make lint` (`lint-format`) |
 
@@ -208,16 +211,10 @@ slices ended with `ErrTermValue` (872), `ErrSliceUnderrun` (95) and
 
 ### slp_rdo
 
-The test, coverage and proof rows were measured by the CI run of commit
-ad0bc40, and the mutant row by `make mutants` on 27965f8, which records the
-equivalence proof of M60 again, because its digest covers the packages and
-the memory unit's age counter, which changed after the first proof.
-Synthesis, the unit layouts other than `slp_rdo_port` and the gate-level
-runs were measured on e636f37 (the layouts of the store, cost, memory and
-pick units on eae6141, whose RTL is theirs in e636f37), and the layout of
-`slp_rdo_port` on 26987b4. Commit ad0bc40 then moved the port's residual
-range check into a package function shared with the CABAC syntax port,
-without a change of logic, and no layout was run on it.
+The test, coverage, proof and mutant rows were measured by the CI run of
+commit 1fec68c. Synthesis, the gate-level runs and the layout of the H.265
+walk were measured on 779cf20, and the layouts of the six units and the
+H.264 walk on d8648da, whose RTL of these units is that of 779cf20.
 
 | Figure | Target | Measured | Target name |
 | --- | --- | --- | --- |
@@ -228,9 +225,9 @@ without a change of logic, and no layout was run on it.
 | test plan cover points | every one, or listed with its reason | 91 of 91 bins | `make coverage` |
 | formal properties: overlay roles, writes only to the group's overlay, merges, reads, one end result per begin in order | proved | all pass, bounded at 22, 18 and 12 steps | `make formal` (`rdo/*`) |
 | mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 1 proved (M60), 0 waived | `make mutants` |
-| worst setup slack with ideal clocks at the slow corner | 0 ps or more at 3,000 ps | +146.6 ps (171,804 cells) | `make synth` (`synth-rdo`) |
+| worst setup slack with ideal clocks at the slow corner | 0 ps or more at 3,000 ps | +44.0 ps (172,540 cells) | `make synth` (`synth-rdo`) |
 | unit layouts (6 units and both walks in the block's settings): unrouted nets, router DRC violations | none | none | `make pnr` (`pnr-rdo`) |
-| worst setup slack at WC and hold slack at BC over the unit layouts | 0 ps or more | +416.3 ps (`slp_rdo_store`) and +9.6 ps (`slp_rdo_pick`) | `make pnr` (`pnr-rdo`) |
+| worst setup slack at WC and hold slack at BC over the unit layouts | 0 ps or more | +416.3 ps (`slp_rdo_store`) and +9.5 ps (`slp_rdo_pick`) | `make pnr` (`pnr-rdo`) |
 | unit layouts proved equal to the RTL | all 8 | all 8 | `make pnr` (`pnr-rdo`) |
 | netlist runs from unknown register values (`rdo_smoke`, `rdo_random`), control outputs known after reset | pass | pass | `make gate-sim` (`gate-sim-rdo`) |
 
@@ -246,16 +243,21 @@ its interface specification allows.
 
 ### CABAC engine
 
-- `make pnr-build-equiv-dec` has not passed in one run, so `make pnr` fails
-  on it. The routed decoder is proved unit by unit (each unit's module
-  against its RTL, then against the routed module) and its glue with the
-  units as black boxes: 19 proofs. Every one of them passed in some run on
-  the same layout, the glue by hand with the target's own job, but the RTL
-  proof of `slp_job` is answered only without the synthesis hints and that
-  of `slp_arith_dec` only with them, and the target's retry after ten
-  minutes falls back to the mode in which `slp_arith_dec` has not answered.
-  Running both modes side by side is the fix not yet written. The encoder
-  passes all 19 in one run.
+- `make pnr-build-equiv-dec` and `make pnr-build-equiv-enc` have not
+  passed in one run on 779cf20, so `make pnr` fails on them. Each routed
+  build is proved unit by unit (each unit's module against its RTL, then
+  against the routed module) and its glue with the units as black boxes: 19
+  proofs. In the decoder all 19 passed, but the RTL proof of `slp_job` had
+  no answer within the target's budgets (600 s with the synthesis hints,
+  then 3,600 s without) on a loaded machine and passed by hand with the
+  hints and 2,700 s; that unit's layout step and the glue, which the target
+  had not reached, passed by hand with the target's inputs. In the encoder
+  the RTL proof of `slp_job` likewise passed only by hand with the hints,
+  and the glue proof is refused: bit 79 of `job_cfg` (the top address bit of
+  the dependent-slice save address) reaches the input ports of `u_avc`,
+  `u_bits` and `u_hevc` undriven in the routed netlist, where the layout
+  kept the net only for its pin on `u_port`. None of these units reads the
+  bit, so the routed logic is unaffected, but the glue is unproved. The other 17 proofs of the encoder passed in the target.
 - The glue proofs of both whole builds run with the checker's rule on clock
   and reset pins turned off. The only ASAP7 register with a clear pin stores
   the complement of its data, so the last stage of a reset synchronizer can
@@ -346,7 +348,3 @@ its interface specification allows.
 - The cost engine's input ready drops only in the first cycle after reset,
   because three overlays bound the rates owed, so its backpressure path is
   barely exercised by the tests.
-- Synthesis, the gate-level runs and every unit layout but the port's were
-  measured before the port's change in 26987b4, and no layout was run after
-  ad0bc40, which moved the port's residual range check into a package
-  function without a change of logic.

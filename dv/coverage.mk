@@ -52,13 +52,17 @@ coverage: $(COV_RESULTS)
 	    || { cat $(COV_BUILD)/annotate.log; echo "FAIL coverage: no annotated report"; status=1; }; \
 	  exit $$status
 
+# The unit testbenches run unoptimised for coverage, and the slp_rdo cost engine's ran
+# past 900 s when every run shared a loaded machine, so units get twice that.
+COV_UNIT_TIME_LIMIT ?= 1800
+
 # Unit runs pass on their own PASS line, no FAIL line and a zero exit. They start
 # from zero, as in the unit target, because some of their testbenches wait on
 # flags that are not yet set at time zero.
 define cov_unit_result
 	@mkdir -p $(dir $@)
 	@rm -f $(@:.res=.dat)
-	@( timeout $(TB_TIME_LIMIT) $(1); echo "exit status $$?" ) 2>&1 | head -c $(TB_LOG_BYTES) \
+	@( timeout $(COV_UNIT_TIME_LIMIT) $(1); echo "exit status $$?" ) 2>&1 | head -c $(TB_LOG_BYTES) \
 	  > $(@:.res=.log); \
 	  if grep -qx 'exit status 0' $(@:.res=.log) && grep -qw PASS $(@:.res=.log) \
 	    && ! grep -Eqw 'FAIL|%Error' $(@:.res=.log); then \

@@ -174,8 +174,12 @@ is in `tools/README.rst`.
 
 ### CABAC engine
 
-The test, coverage and mutant rows were measured by the CI run of commit
-1fec68c. The corruption campaign, synthesis, layout, proof and gate-level
+The test and coverage rows were measured by a run of `.ci/run` on commit
+1fec68c, in which every step passed but the coverage run of the slp_rdo
+cost engine's unit testbench, which hit the 900 s wall-clock limit on a
+machine loaded with layouts and passed when run again alone (the limit is
+now 1,800 s). The mutant row was measured by `make mutants` on 724bd5d,
+whose RTL and tests are those of 1fec68c. The corruption campaign, synthesis, layout, proof and gate-level
 rows were measured on the RTL of 779cf20, which 1fec68c holds unchanged,
 with the constraints of d8648da; the units whose RTL did not change after
 d8648da were laid out on that commit (`doc/implementation.rst`).
@@ -211,8 +215,9 @@ slices ended with `ErrTermValue` (872), `ErrSliceUnderrun` (95) and
 
 ### slp_rdo
 
-The test, coverage, proof and mutant rows were measured by the CI run of
-commit 1fec68c. Synthesis, the gate-level runs and the layout of the H.265
+The test, coverage and proof rows were measured by the same run of
+`.ci/run` on 1fec68c, and the mutant row by `make mutants` on 724bd5d.
+Synthesis, the gate-level runs and the layout of the H.265
 walk were measured on 779cf20, and the layouts of the six units and the
 H.264 walk on d8648da, whose RTL of these units is that of 779cf20.
 

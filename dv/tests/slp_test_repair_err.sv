@@ -163,7 +163,7 @@ module slp_test_repair_err;
 
     tb_top.u_env.start();
 
-    // the reported slice: one byte 0x40, eight of the nine bits
+    // a one-byte slice (0x40) with eight of the nine bits
     script = new(StdHevc, 0, 30);
     script.add_begin();
     script.add_regular(HevcSplitCu, 0);
@@ -703,8 +703,8 @@ module slp_test_repair_err;
           ));
   endtask
 
-  // The reported job and its neighbors with WDOG_BASE and WDOG_PER_BYTE 0: every block
-  // brings its own budget. Then budgets that a large block overruns.
+  // A block after a regular bin, and its neighbors, with WDOG_BASE and WDOG_PER_BYTE 0:
+  // every block brings its own budget. Then budgets that a large block overruns.
   task automatic wdog_block_budget();
     logic [31:0] per_byte[2];
     slp_job script;

@@ -551,11 +551,6 @@ misses the specification's figure and is a known failure.
      - 5
      - not given
 
-``wdog_skip_slice``, ``count_blocks``, ``count_terminates``,
-``err_stop_bit``, ``axi_error_pairs`` and ``err_prefetch_unbegun`` fail on
-the current RTL in both simulators and are listed in
-``dv/tests/known_failures.txt`` until the RTL is corrected.
-
 A last position outside the block (``ErrLastPos``) cannot be reached from a
 bitstream: the last position prefix is truncated unary with cMax
 (log2 size << 1) - 1 and its suffix has a fixed length, so every coded value
@@ -736,47 +731,9 @@ batch) or at the cycle limit.
        bus and port timing changing every eight jobs
      - use case 1
 
-Seed 1 gives the results below (``make build/tb/sim-dec/<test>.res`` and
-``make build/tb/sim-enc/<test>.res``, the same in Verilator). The three
-failures are design faults and stand in ``dv/tests/known_failures.txt``. A
-``SynAbort`` is carried out ahead of requests accepted before it, which are
-answered ``RspAborted``, and is itself answered ``RspAborted``. A host
-abort can lose the records of a block already answered ``RspOk`` while
-word 3 of the completion record counts the beats around them. The
-watchdog counts a snapshot's wait for the saved-set buffer when the W
-channel stalls. Known failures are left out of ``make coverage``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 35 35
-
-   * - Test
-     - Decoder
-     - Encoder
-   * - ``stress_bus``
-     - pass
-     - pass
-   * - ``stress_port``
-     - pass
-     - pass
-   * - ``stress_host_abort``
-     - fails: lost records
-     - pass
-   * - ``stress_parser_abort``
-     - fails: abort overtakes requests
-     - fails: abort overtakes requests
-   * - ``stress_soft_reset``
-     - pass
-     - pass
-   * - ``stress_end_buffered``
-     - pass
-     - pass
-   * - ``stress_watchdog_hold``
-     - fails: snapshot wait counted
-     - fails: snapshot wait counted
-   * - ``stress_mix``
-     - pass
-     - pass
+Every stress test passes in both builds with seed 1, in the simulator and in
+Verilator (``make build/tb/sim-dec/<test>.res`` and ``make
+build/tb/sim-enc/<test>.res``).
 
 Stall breakdown
 ~~~~~~~~~~~~~~~

@@ -393,6 +393,12 @@ module slp_test_repair_order;
           ));
   endfunction
 
+  // the model answers the requests before first RspOk and every later one RspAborted
+  function automatic void expect_cut_at(order_case c, int unsigned first, int unsigned count);
+    for (int unsigned i = 0; i < count; i++)
+    expect_status(c, i, (i < first) ? RspOk : RspAborted);
+  endfunction
+
   // H.265: begin, regular, bypass of 3, regular, then a bad request or the next begin
   task automatic order_request_cut();
     fault_e kinds[4] = '{FaultBypassCount, FaultTermKind, FaultOpCode, FaultNextBegin};
@@ -411,8 +417,7 @@ module slp_test_repair_order;
       c = request_case(kinds[k].name(), whole, cut);
       check(c.job.model_result.err == ErrRequest && c.job.model_result.block_count == 0, $sformatf(
             "test construction: %s gives %s", c.name, err_name(c.job.model_result.err)));
-      for (int unsigned i = 0; i < 4; i++) expect_status(c, i, RspOk);
-      for (int unsigned i = 4; i < cut.items.size(); i++) expect_status(c, i, RspAborted);
+      expect_cut_at(c, 4, cut.items.size());
       submit_case(c);
     end
     finish();
@@ -441,8 +446,7 @@ module slp_test_repair_order;
             ),
             c.job.model_result.block_count
             ));
-      for (int unsigned i = 0; i < 5; i++) expect_status(c, i, RspOk);
-      for (int unsigned i = 5; i < cut.items.size(); i++) expect_status(c, i, RspAborted);
+      expect_cut_at(c, 5, cut.items.size());
       submit_case(c);
     end
     finish();
@@ -505,8 +509,7 @@ module slp_test_repair_order;
                       beats, 3);
       check(c.job.model_result.err == (variant == 0 ? ErrRecordField : ErrRecordUnderrun),
             $sformatf("test construction: %s gives %s", c.name, err_name(c.job.model_result.err)));
-      for (int unsigned i = 0; i < 4; i++) expect_status(c, i, RspOk);
-      for (int unsigned i = 4; i < cut.items.size(); i++) expect_status(c, i, RspAborted);
+      expect_cut_at(c, 4, cut.items.size());
       submit_case(c);
     end
     finish();
@@ -541,8 +544,7 @@ module slp_test_repair_order;
             ),
             c.job.model_result.block_count
             ));
-      for (int unsigned i = 0; i < 3; i++) expect_status(c, i, RspOk);
-      for (int unsigned i = 3; i < cut.items.size(); i++) expect_status(c, i, RspAborted);
+      expect_cut_at(c, 3, cut.items.size());
       submit_case(c);
     end
     finish();

@@ -35,8 +35,8 @@ minimum delay.
      - 900 ps and 50 ps
      - 30 % of the cycle is left to the logic outside a port
    * - output delay, maximum and minimum
-     - 900 ps and 50 ps
-     - as for inputs
+     - 900 ps and -50 ps
+     - an output holds until the receiver's minimum input delay has passed
    * - input driver
      - ``BUFx2_ASAP7_75t_R``
      -

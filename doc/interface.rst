@@ -511,7 +511,8 @@ A request (``slp_syn_req_t``) is accepted when ``syn_req_valid_i`` and
 ``syn_req_ready_o`` are high. Every accepted request receives exactly one
 response (``slp_syn_rsp_t``), in request order. The response echoes ``op`` and
 gives ``status``: ``RspOk``, ``RspAborted`` (the request was not carried out)
-or ``RspEnded`` (a terminate bin of 1 ended the job). The fields of a request
+or ``RspEnded`` (a terminate bin of 1 ended the job). A presented request
+stays presented, unchanged, until it is accepted. The fields of a request
 that its operation does not use are ignored.
 
 The structs are packed with the first field in the most significant bits.
@@ -739,7 +740,8 @@ Completion records of 32 bytes go to ``CMPL_BASE + 32 * CMPL_HEAD[3:0]``.
      - cycles from the cycle in which the begin starts the job (a begin can
        be accepted and held before that) to the cycle in which the job
        ends; at the port this is two more than the cycles from the begin's
-       response to the response that ends the job
+       response to the response that ends the job, when the begin's response
+       does not wait behind earlier responses
 
 The ring holds 16 records. When ``CMPL_HEAD - CMPL_TAIL`` is 16 the finished
 job waits and no new job starts until the host advances ``CMPL_TAIL``. A

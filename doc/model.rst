@@ -397,15 +397,15 @@ stays set and word 2 is ``stream_bytes``, the bytes counted up to the error.
 one in which an error occurred, so that block's index is
 ``block_count - 1`` (``err_block``). ``ctx_after_block`` and ``records``
 cover completed blocks only. The model checks the range in H.264 after each
-coefficient's sign and in H.265 once the level is complete, and the record
-capacity when a block ends. Bin counts and word 2 of a failed job may differ
-from the engine's by the bins between the cause and its detection, but
-``err_pos`` may not. It covers the bits up to and including the failing step,
-which is the bin that completes the coefficient for a level out of range and
-the first excess one for a prefix that is too long. The one exception is an
-H.265 level out of range, whose failing step in the engine is the last bin of
-its sub-block (interface specification, completion record word 1), so the
-engine's position can be larger than the model's.
+coefficient's sign and in H.265 after the last bin of the level's sub-block,
+once the hidden sign is known, and the record capacity when a block ends. An
+error in the bins between an H.265 level out of range and the end of its
+sub-block therefore comes first. Bin counts and word 2 of a failed job may
+differ from the engine's by the bins between the cause and its detection,
+but ``err_pos`` may not. It covers the bits up to and including the failing
+step, which is the bin that completes the coefficient for an H.264 level out
+of range, the last bin of the sub-block for an H.265 one, and the first
+excess one for a prefix that is too long.
 
 Decoder checks
 ~~~~~~~~~~~~~~

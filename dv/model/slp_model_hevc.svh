@@ -122,6 +122,7 @@ class slp_hevc_walk;
     int unsigned rem;
     int unsigned abs_value;
     int level;
+    bit out_of_range;
 
     log2_size = blk.log2_size;
     side = 1 << log2_size;
@@ -267,6 +268,7 @@ class slp_hevc_walk;
       // remaining levels
       num_sig = 0;
       sum_abs = 0;
+      out_of_range = 0;
       rice = 0;
       for (int p = 15; p >= 0 && !coder.failed; p--) begin
         if (!sig[p]) continue;
@@ -287,11 +289,14 @@ class slp_hevc_walk;
         if (coder.encode) begin
           if (level != blk.coef[pos[p]]) coder.fail(ErrSignParity);
         end else if (abs_value > 32768 || level < LevelMin || level > LevelMax) begin
-          coder.fail(ErrLevelRange);
+          out_of_range = 1;
         end else begin
           blk.coef[pos[p]] = level;
         end
       end
+
+      // the range fails at the sub-block's last bin, once the hidden sign is known
+      if (out_of_range && !coder.failed) coder.fail(ErrLevelRange);
     end
   endfunction
 endclass

@@ -651,6 +651,23 @@ rule.
      - both
      - random clean jobs of both standards with only the per-block term,
        in lockstep and streamed, none of which may time out
+   * - ``walk_done_cut``
+     - dec
+     - an H.265 32x32 block of 1,024 nonzero coefficients, a second block of
+       each size, a regular bin and an end of slice, the slice cut one byte
+       after the 32x32 block, at latency 3 with requests streamed; the 32x32
+       block is answered ``RspOk`` with its 2,064 record bytes written and
+       counted, and word 6 is 2
+   * - ``walk_done_sweep``
+     - dec
+     - 24 jobs of that shape with other first and second blocks, the cut a
+       byte before, at or after the first block's end, or a second block
+       whose first remaining level has an escape past the limit, four of
+       them H.264, each with prompt memory and with record writes at 60 to
+       120 cycles of latency and WREADY high in 30 % to 70 % of cycles;
+       every response, code, error position, word 6 and the records against
+       the model, and word 3 exact unless the model's walk shows a sub-block
+       of the failing block that can be complete
 
 Stress tests
 ~~~~~~~~~~~~

@@ -22,6 +22,15 @@ module slp_test_repair_walk;
   localparam int unsigned EscapeMin = 70_000;
   localparam int unsigned EscapeMax = 170_000;
 
+  // Levels outside -32768 to 32767 with a legal escape code. In H.265 four levels of
+  // 100 ahead of it raise cRiceParam to 4. In H.264 the UEG0 suffix of a magnitude
+  // up to 32781 has 14 prefix ones.
+  localparam int unsigned RangeRamp = 100;
+  localparam int unsigned HevcOverMin = 33_000;
+  localparam int unsigned HevcOverMax = 60_000;
+  localparam int unsigned AvcOverMin = 32_769;
+  localparam int unsigned AvcOverMax = 32_781;
+
   // slow record writes of the second pass
   localparam int unsigned SlowWriteMin = 60;
   localparam int unsigned SlowWriteMax = 120;
@@ -39,7 +48,8 @@ module slp_test_repair_walk;
 
   typedef enum int {
     CutUnderrun,
-    LongEscape
+    LongEscape,
+    LevelOverRange
   } fault_e;
 
   // One failing job: the script, its slice, where the first block ends, and the model's
@@ -141,8 +151,8 @@ module slp_test_repair_walk;
     return blk;
   endfunction
 
-  // raster position of the last scan position of an H.265 block
-  function automatic int unsigned last_scan_pos(slp_block blk);
+  // raster position of scan position p of the last sub-block of an H.265 block
+  function automatic int unsigned last_scan_pos(slp_block blk, int unsigned p = 15);
     int unsigned sb_scan[$];
     int unsigned in_scan[$];
     int unsigned sb_side;
@@ -151,21 +161,26 @@ module slp_test_repair_walk;
     hevc_scan(blk.log2_size - 2, blk.scan_idx, sb_scan);
     hevc_scan(2, blk.scan_idx, in_scan);
     sb = sb_scan[sb_scan.size()-1];
-    return ((sb / sb_side) * 4 + in_scan[15] / 4) * blk.side() + (sb % sb_side) * 4 +
-        in_scan[15] % 4;
+    return ((sb / sb_side) * 4 + in_scan[p] / 4) * blk.side() + (sb % sb_side) * 4 +
+        in_scan[p] % 4;
+  endfunction
+
+  function automatic int signed either_sign(int unsigned magnitude);
+    return gen().chance(50) ? -int'(magnitude) : int'(magnitude);
   endfunction
 
   // The next block is dense, so the bins of its first sub-block need more than the
-  // bits that a cut one byte after the first block leaves. With a long escape its
-  // final coefficient, whose remaining level is read first, has a prefix past the
-  // limit.
+  // bits that a cut one byte after the first block leaves. Its remaining levels are
+  // read from the final scan position down. With a long escape the first has a
+  // prefix past the limit, and with a level out of range the fifth is out of range.
   function automatic slp_block next_hevc(int unsigned log2_size, fault_e fault);
     slp_block blk;
-    int signed magnitude;
     blk = dense_hevc(log2_size, gen().range(8, 40), 1);
-    if (fault == LongEscape) begin
-      magnitude = int'(gen().range(EscapeMin, EscapeMax));
-      blk.coef[last_scan_pos(blk)] = gen().chance(50) ? -magnitude : magnitude;
+    if (fault == LongEscape)
+      blk.coef[last_scan_pos(blk)] = either_sign(gen().range(EscapeMin, EscapeMax));
+    if (fault == LevelOverRange) begin
+      for (int unsigned p = 12; p <= 15; p++) blk.coef[last_scan_pos(blk, p)] = either_sign(RangeRamp);
+      blk.coef[last_scan_pos(blk, 11)] = either_sign(gen().range(HevcOverMin, HevcOverMax));
     end
     return blk;
   endfunction
@@ -198,7 +213,7 @@ module slp_test_repair_walk;
     slp_unit_t unit;
     slp_block next;
     int unsigned quad;
-    int signed magnitude;
+    int unsigned last;
 
     script = new(StdAvc, 0, gen().range(20, 40));
     script.add_begin();
@@ -220,11 +235,9 @@ module slp_test_repair_walk;
       script.add_residual(dense_avc(2, 4 * quad, 0, 40));
       next = dense_avc(2, 4 * quad + 1, 1, gen().range(8, 40));
     end
-    if (fault == LongEscape) begin
-      magnitude = int'(gen().range(EscapeMin, EscapeMax));
-      next.coef[avc_slot(next.cat, 0, avc_max_coeff(next.cat) - 1)] =
-          gen().chance(50) ? -magnitude : magnitude;
-    end
+    last = avc_slot(next.cat, 0, avc_max_coeff(next.cat) - 1);
+    if (fault == LongEscape) next.coef[last] = either_sign(gen().range(EscapeMin, EscapeMax));
+    if (fault == LevelOverRange) next.coef[last] = either_sign(gen().range(AvcOverMin, AvcOverMax));
     script.add_residual(next);
     script.add_regular(AvcMbTypeI, gen().chance(50));
     script.add_terminate(TermEndOfSlice, 1);
@@ -327,7 +340,7 @@ module slp_test_repair_walk;
   function automatic void slice_of(input slp_job script, input fault_e fault,
                                    output byte unsigned bytes[$], output int unsigned first_end);
     slp_result head;
-    if (fault == LongEscape) raw_encode(script, bytes);
+    if (fault != CutUnderrun) raw_encode(script, bytes);
     else tb_top.u_env.bytes_of(script, bytes);
     head = decode_before(script, bytes, residual_index(script, 0) + 1);
     check(head.err == ErrNone && head.blocks.size() == 1, $sformatf(
@@ -378,6 +391,8 @@ module slp_test_repair_walk;
     string where;
     int unsigned most;
     int unsigned written;
+    int unsigned wrong;
+    string wrong_text;
     string range_text;
 
     job = c.job;
@@ -423,9 +438,12 @@ module slp_test_repair_walk;
            range_text
            ));
 
+    wrong = 0;
+    wrong_text = "";
     foreach (res.records[i]) begin
       seen = tb_top.u_mem.read_beat(job.record_addr + BeatBytes * i);
-      if (seen !== res.records[i]) begin
+      if (seen === res.records[i]) continue;
+      if (wrong == 0)
         fail($sformatf(
              "%s: record beat %0d of a block answered RspOk at %h: %h, expected %h",
              where,
@@ -434,9 +452,12 @@ module slp_test_repair_walk;
              seen,
              res.records[i]
              ));
-        break;
-      end
+      wrong++;
+      if (wrong <= 6) wrong_text = {wrong_text, $sformatf(" %0d", i)};
     end
+    if (wrong > 1)
+      fail($sformatf("%s: %0d of the %0d record beats of blocks answered RspOk are wrong (beats%s)",
+                     where, wrong, res.records.size(), wrong_text));
     for (int unsigned i = written / BeatBytes; i <= job.record_len / BeatBytes; i++) begin
       seen = tb_top.u_mem.read_beat(job.record_addr + BeatBytes * i);
       if (seen !== {BeatBytes{8'hEE}}) begin
@@ -556,8 +577,8 @@ module slp_test_repair_walk;
   // Shapes of the case: the finished block's size and density, the next block's
   // size from 4x4 to 32x32, the cut a byte before, at or after the end of the
   // finished block, or a full slice whose next block carries an escape code past
-  // the limit. Jobs 5, 11, 17 and 23 are H.264. The same jobs run with prompt
-  // memory and with slow record writes.
+  // the limit or a level out of range in its first sub-block. Jobs 5, 11, 17 and 23
+  // are H.264. The same jobs run with prompt memory and with slow record writes.
   task automatic walk_done_sweep();
     walk_shape shapes[$];
     walk_shape shape;
@@ -581,12 +602,17 @@ module slp_test_repair_walk;
 
     for (int unsigned j = 0; j < SweepJobs; j++) begin
       shape = new();
-      fault = (j % 4 == 3) ? LongEscape : CutUnderrun;
+      if (j % 8 == 3) fault = LongEscape;
+      else if (j % 8 == 7) fault = LevelOverRange;
+      else fault = CutUnderrun;
       shift = int'(j % 3) - 1;
       if (j % 6 == 5) begin
-        // H.264: 4x4 cut after, DC cut at the end, then both with a long escape
+        // H.264: 4x4 cut after, DC cut at the end, 4x4 with a long escape, DC with a
+        // level out of range
         avc_index = j / 6;
-        fault = (avc_index >= 2) ? LongEscape : CutUnderrun;
+        if (avc_index == 2) fault = LongEscape;
+        else if (avc_index == 3) fault = LevelOverRange;
+        else fault = CutUnderrun;
         shift = (avc_index == 0) ? 1 : 0;
         shape.script = avc_script(avc_index % 2 == 1, fault);
         if (avc_index % 2 == 1) kind = "H.264 DC then AC";
@@ -602,8 +628,10 @@ module slp_test_repair_walk;
       if (fault == CutUnderrun) begin
         while (shape.bytes.size() > int'(shape.first_end) + shift) void'(shape.bytes.pop_back());
         kind = {kind, $sformatf(", cut %0d", shift)};
-      end else begin
+      end else if (fault == LongEscape) begin
         kind = {kind, ", long escape"};
+      end else begin
+        kind = {kind, ", level out of range"};
       end
       shape.capacity = records_of(shape.script) + BeatBytes * gen().range(0, 3);
       shape.name = $sformatf("sweep %0d (%s)", j, kind);
@@ -635,8 +663,11 @@ module slp_test_repair_walk;
               kinds_seen["ErrSliceUnderrun(05) after a finished block"] >= 20,
           "test construction: fewer than 20 underruns after a finished block");
     check(kinds_seen.exists("ErrEgkPrefix(02) after a finished block") &&
-              kinds_seen["ErrEgkPrefix(02) after a finished block"] >= 8,
-          "test construction: fewer than 8 prefix errors after a finished block");
+              kinds_seen["ErrEgkPrefix(02) after a finished block"] >= 6,
+          "test construction: fewer than 6 prefix errors after a finished block");
+    check(kinds_seen.exists("ErrLevelRange(04) after a finished block") &&
+              kinds_seen["ErrLevelRange(04) after a finished block"] >= 6,
+          "test construction: fewer than 6 level range errors after a finished block");
     check(kinds_seen.exists("ErrSliceUnderrun(05) in the first block"),
           "test construction: no cut inside the first block");
   endtask

@@ -309,7 +309,7 @@ module slp_test_repair_walk;
     return 0;
   endfunction
 
-  // A failing job on the slice given. The record capacity holds both blocks whole.
+  // a failing job on the slice and record capacity given
   function automatic walk_case make_case(string name, slp_job script, byte unsigned bytes[$],
                                          int unsigned first_end, int unsigned capacity);
     walk_case c;
@@ -372,7 +372,7 @@ module slp_test_repair_walk;
   endtask
 
   function automatic void check_within(string where, string name, longint unsigned seen,
-                                         longint unsigned low, longint unsigned high);
+                                       longint unsigned low, longint unsigned high);
     if (seen < low || seen > high)
       fail($sformatf(
            "%s: %s %0d in the completion record, expected %0d to %0d", where, name, seen, low, high

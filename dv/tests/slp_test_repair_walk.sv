@@ -479,7 +479,7 @@ module slp_test_repair_walk;
     slp_result res;
     res = c.job.model_result;
     return $sformatf(
-        "slice %0d bytes, record capacity %0d, first block ends in byte %0d, model: %s at byte %0d in block %0d, first block %s, record bytes %0d",
+        "slice %0d bytes, record capacity %0d, first block ends in byte %0d, model: %s at byte %0d (slice data bit %0d) in block %0d, first block %s, record bytes %0d",
         c.bytes.size(),
         c.job.record_len,
         c.first_end,
@@ -487,6 +487,7 @@ module slp_test_repair_walk;
             res.err
         ),
         res.err_pos,
+        res.err_bit,
         res.err_block,
         res.rsp[residual_index(c.script, 0)].status.name(),
         res.record_bytes

@@ -25,7 +25,7 @@ module slp_test_repair_range;
   localparam int unsigned RangeMin = 32769;
   localparam int unsigned RangeMax = 32770;
 
-  // escapes longer than either standard allows at any Rice parameter
+  // escape codes longer than the standards allow, in H.265 at any Rice parameter
   localparam int unsigned EscapeLong = 2_000_000;
   localparam int unsigned AvcEscapeLong = 70_000;
 
@@ -333,6 +333,9 @@ module slp_test_repair_range;
         c.err_pos = bytes_for(script, cut, total);
         c.late_underrun = 1;
         late_seen++;
+        note($sformatf(
+             "%s: the data ends %0d bits before the end of the level's sub-block, so %s at byte %0d where the model gives %s at byte %0d",
+             c.name, end_bit - total, err_name(c.code), c.err_pos, err_name(res.err), res.err_pos));
       end else begin
         c.err_pos = bytes_for(script, cut, end_bit);
         range_seen++;
@@ -345,6 +348,7 @@ module slp_test_repair_range;
     c.job.check_mode = JobCode;
     c.job.expect_code = c.code;
     c.job.play = 0;
+    if (c.late_underrun && $test$plusargs("DUMP")) describe(c);
     return c;
   endfunction
 
@@ -372,10 +376,9 @@ module slp_test_repair_range;
     string text;
     script = c.job.script;
     note($sformatf(
-         "  %s: %s init type %0d QP %0d sign hiding %0d zero prefix %0d, slice %0d bytes at %h, records %0d bytes at %h, expected position %0d",
+         "  %s: %s init type %0d QP %0d sign hiding %0d zero prefix %0d, slice %0d bytes, expected %s at byte %0d",
          c.name, script.standard.name(), script.init_type, script.slice_qp, script.sign_hiding,
-         script.zero_prefix, c.job.slice_len, c.job.slice_addr, c.job.record_len,
-         c.job.record_addr, c.err_pos));
+         script.zero_prefix, c.job.slice_len, err_name(c.code), c.err_pos));
     foreach (script.items[i]) begin
       blk = script.items[i].blk;
       text = $sformatf("  request %0d: %s, response %s", i,

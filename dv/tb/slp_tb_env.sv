@@ -154,7 +154,13 @@ module slp_tb_env
     function longint unsigned alloc(int unsigned bytes, bit any_byte);
       longint unsigned addr;
       addr = next_addr + BeatBytes * rng.range(0, 6);
-      if (rng.chance(25)) addr = ((addr >> 12) << 12) + 4096 - BeatBytes * rng.range(1, 4);
+      if (rng.chance(25)) begin
+        addr = ((addr >> 12) << 12) + 4096 - BeatBytes * rng.range(1, 4);
+
+        // a buffer that already starts near the end of its page moves to the next one,
+        // because the pull must not reach back into the buffer before it
+        if (addr < next_addr) addr += 4096;
+      end
       if (any_byte) addr += rng.below(BeatBytes);
       next_addr = ((addr + bytes + 2 * BeatBytes) >> 4) << 4;
       if (next_addr >= BufferLimit) next_addr = BufferBase;

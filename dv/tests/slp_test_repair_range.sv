@@ -376,9 +376,10 @@ module slp_test_repair_range;
     string text;
     script = c.job.script;
     note($sformatf(
-         "  %s: %s init type %0d QP %0d sign hiding %0d zero prefix %0d, slice %0d bytes, expected %s at byte %0d",
+         "  %s: %s init type %0d QP %0d sign hiding %0d zero prefix %0d, slice %0d bytes at %h, records at %h, expected %s at byte %0d",
          c.name, script.standard.name(), script.init_type, script.slice_qp, script.sign_hiding,
-         script.zero_prefix, c.job.slice_len, err_name(c.code), c.err_pos));
+         script.zero_prefix, c.job.slice_len, c.job.slice_addr, c.job.record_addr,
+         err_name(c.code), c.err_pos));
     foreach (script.items[i]) begin
       blk = script.items[i].blk;
       text = $sformatf("  request %0d: %s, response %s", i,
@@ -417,6 +418,7 @@ module slp_test_repair_range;
     byte unsigned set_bytes[$];
     string where;
     int unsigned shown;
+    int unsigned errors_before;
 
     job   = c.job;
     res   = job.model_result;
@@ -428,11 +430,10 @@ module slp_test_repair_range;
     got = job.got;
     exp = res.cmpl(job.tag());
     exp.code = c.code;
-    if (got.code != exp.code || got.flags[4:0] != exp.flags[4:0]) begin
+    errors_before = errors;
+    if (got.code != exp.code || got.flags[4:0] != exp.flags[4:0])
       fail($sformatf("%s: %s, expected code %s flags %05b", where, cmpl_image(got), err_name(
                      exp.code), exp.flags[4:0]));
-      describe(c);
-    end
     tb_top.u_env.check_count(where, "error position", got.err_pos, c.err_pos);
     tb_top.u_env.check_count(where, "blocks", got.blocks, res.block_count);
     if (got.record_bytes < res.record_bytes || got.record_bytes > res.record_bytes + c.open_bytes ||
@@ -484,6 +485,7 @@ module slp_test_repair_range;
         break;
       end
     end
+    if (errors != errors_before) describe(c);
   endfunction
 
   task automatic finish();

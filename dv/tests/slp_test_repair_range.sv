@@ -935,7 +935,7 @@ module slp_test_repair_range;
     // from the byte of the failing bin to a few bytes past its sub-block
     first = bytes_for(script, bytes, info.fail_bit);
     last = bytes_for(script, bytes, info.fail_bit + info.tail_bins);
-    if (last > first && gen().chance(30)) length = gen().range(first, last - 1);
+    if (last > first && gen().chance(50)) length = gen().range(first, last - 1);
     else if (gen().chance(55)) length = last;
     else length = gen().range(last + 1, last + 4);
     if (length > bytes.size()) length = bytes.size();

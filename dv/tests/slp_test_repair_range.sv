@@ -831,9 +831,10 @@ module slp_test_repair_range;
     fail($sformatf("test construction: no %s prefix case in 20 tries", standard.name()));
   endtask
 
-  // An H.264 level out of range as the last level of a block, with the slice cut right
-  // after the block.
-  task automatic avc_level_case(int unsigned extra);
+  // An H.264 level out of range, judged at its sign bin, with the slice cut right after
+  // that bin. It is the last level of its block, or any level, with later levels of the
+  // block to come.
+  task automatic avc_level_case(int unsigned extra, bit last);
     slp_job script;
     slp_block blk;
     slp_unit_t unit;
@@ -842,6 +843,7 @@ module slp_test_repair_range;
     range_case c;
     int unsigned block;
     int unsigned at;
+    int level;
 
     for (int tries = 0; tries < 20; tries++) begin
       script = new(StdAvc, gen().range(0, 3), gen().range(20, 40));
@@ -855,8 +857,9 @@ module slp_test_repair_range;
       for (int unsigned b = 0; b < 8; b++) begin
         blk = gen().avc_block(2, b, 0, b, 0);
         if (b == block) begin
-          at = avc_slot(2, 0, 0);
-          blk.coef[at] = gen().chance(30) ? 32768 : signed_level(gen().range(32769, 32781));
+          at = avc_slot(2, 0, last ? 0 : gen().below(16));
+          level = gen().chance(30) ? 32768 : signed_level(gen().range(32769, 32781));
+          blk.coef[at] = level;
         end
         script.add_residual(blk);
       end
@@ -865,8 +868,8 @@ module slp_test_repair_range;
       raw_encode(script, bytes);
       info = analyse(script, bytes, block, at);
       if (info == null || info.model_err != ErrLevelRange) continue;
-      c = make_case($sformatf("H.264 level %0d in block %0d, cut %0d bytes after it",
-                              blk.coef[at], block, extra), script, bytes, info,
+      c = make_case($sformatf("H.264 level %0d at raster %0d of block %0d, cut %0d bytes after it",
+                              level, at, block, extra), script, bytes, info,
                     cut_after(script, bytes, info, extra));
       submit_case(c);
       return;
@@ -891,7 +894,8 @@ module slp_test_repair_range;
       inside_sub_block_case();
       prefix_case(StdHevc, rep % 2, rep / 2);
       prefix_case(StdAvc, rep % 2, rep / 2);
-      avc_level_case(rep / 2);
+      avc_level_case(rep / 2, 1);
+      avc_level_case(0, 0);
       if (tb_top.u_env.submitted - tb_top.u_env.completed > 12) tb_top.u_env.finish_all();
     end
     finish();

@@ -641,6 +641,27 @@ rule.
        against the model, except that the position of an H.265 level range
        error must lie between the model's and the slice length, because the
        engine's failing step is then the last bin of the sub-block
+   * - ``range_order_cut``
+     - dec
+     - H.265 blocks whose last or a middle listed sub-block holds a level just
+       outside the 16-bit range, the slice cut right after that sub-block, with
+       clean blocks ahead and a second block, a regular bin or a snapshot after
+       it; a middle sub-block followed by an escape longer than the standard
+       allows; slices that end inside the level's sub-block; escapes too long in
+       both standards and H.264 levels out of range, cut after the failing bin or
+       the block. The code, word 1 (for an H.265 level at the last bin of its
+       sub-block), words 3 and 6, every response, the records of the blocks
+       answered ``RspOk`` and nothing written past word 3. Where the slice ends
+       inside the level's sub-block the expected code is ``ErrSliceUnderrun``,
+       while the model, which checks the level at once, gives ``ErrLevelRange``
+   * - ``range_order_random``
+     - dec
+     - 32 random H.265 jobs with a level out of range or an escape too long at a
+       random place of a random block, cut between the failing bin and a few
+       bytes past its sub-block, each followed by a clean job, streamed at
+       latency 3 with prompt record writes and then with writes of 60 to 120
+       cycles and WREADY high in 30 % to 70 % of cycles; the checks of
+       ``range_order_cut``
    * - ``wdog_block_budget``
      - both
      - ``WDOG_BASE`` and ``WDOG_PER_BYTE`` 0 with ``WDOG_PER_BLOCK`` 2^20 or

@@ -522,6 +522,12 @@ module slp_test_repair_range;
     return gen().chance(50) ? -int'(magnitude) : int'(magnitude);
   endfunction
 
+  // one of two names, without the padding that some simulators give a conditional string
+  function automatic string choice(bit first, string if_set, string if_clear);
+    if (first) return if_set;
+    return if_clear;
+  endfunction
+
   // raster position of scan position p of sub-block sb
   function automatic int unsigned spot(slp_block blk, int unsigned sb, int unsigned p);
     return hevc_coef_pos(blk.log2_size, blk.scan_idx, sb, p);
@@ -646,7 +652,7 @@ module slp_test_repair_range;
       info = analyse(script, bytes, lead, at);
       if (info == null || info.model_err != ErrLevelRange) continue;
       name = $sformatf("%s after %0d clean, level %0d at %s position", follow.name(), lead,
-                       blk.coef[at], lowest ? "the lowest" : "a random");
+                       blk.coef[at], choice(lowest, "the lowest", "a random"));
       expect_twin_fails_later(name, script, info, cut_after(script, bytes, info, extra));
       c = make_case(name, script, bytes, info, cut_after(script, bytes, info, extra));
       if (follow == AfterSnapshot) c.quiet_set = script.wpp_addr;
@@ -703,7 +709,7 @@ module slp_test_repair_range;
 
       name = $sformatf("level %0d in sub-block %0d of a %0dx%0d block, next sub-block %s",
                        blk.coef[at], sb, blk.side(), blk.side(),
-                       long_prefix ? "with a long prefix" : "cut off");
+                       choice(long_prefix, "with a long prefix", "cut off"));
       if (long_prefix) begin
         // without the level out of range, the slice fails in the next sub-block
         twin = in_range_twin(script, info);
@@ -823,7 +829,7 @@ module slp_test_repair_range;
           bytes_for(script, bytes, info.fail_bit) + extra;
       if (length > bytes.size()) length = bytes.size();
       name = $sformatf("%s prefix past the limit in block %0d, cut %0d bytes after the %s",
-                       standard.name(), block, extra, at_block_end ? "block" : "failing bin");
+                       standard.name(), block, extra, choice(at_block_end, "block", "failing bin"));
       c = make_case(name, script, bytes, info, length);
       submit_case(c);
       return;

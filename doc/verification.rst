@@ -655,7 +655,8 @@ rule.
      - dec
      - an H.265 32x32 block of 1,024 nonzero coefficients, a second block of
        each size, a regular bin and an end of slice, the slice cut one byte
-       after the 32x32 block, at latency 3 with requests streamed; the 32x32
+       after the 32x32 block, at latency 3 with requests streamed, in 16
+       value sets because the outcome depends on where the bits fall; the 32x32
        block is answered ``RspOk`` with its 2,064 record bytes written and
        counted, and word 6 is 2
    * - ``walk_done_sweep``

@@ -12,7 +12,7 @@ module slp_test_repair_walk;
 
   localparam int unsigned MemLatency = 3;
   localparam int unsigned CutCapacity = 2592;
-  localparam int unsigned CutRepeats = 4;
+  localparam int unsigned CutRepeats = 16;
   localparam int unsigned SweepJobs = 24;
 
   // H.264 mb_type of I slices, first context
@@ -508,9 +508,9 @@ module slp_test_repair_walk;
   // The case: begin, a 32x32 block of 1,024 nonzero coefficients, a second block, a
   // regular bin and end_of_slice_segment_flag 1, cut one byte after the 32x32
   // block's last bit. Record capacity 2,592, memory latency 3, requests streamed.
-  // Four value sets with second blocks of 8x8, 4x4, 16x16 and 32x32.
+  // Sixteen value sets, the second block 8x8, 4x4, 16x16 and 32x32 in turn.
   task automatic walk_done_cut();
-    int unsigned sizes[CutRepeats] = '{3, 2, 4, 5};
+    int unsigned sizes[4] = '{3, 2, 4, 5};
     slp_job script;
     slp_job alone;
     byte unsigned bytes[$];
@@ -526,7 +526,7 @@ module slp_test_repair_walk;
     syn_cfg = '{gap_pct: 0, gap_max: 0, rsp_ready_pct: 100};
     tb_top.u_env.start();
     for (int unsigned rep = 0; rep < CutRepeats; rep++) begin
-      script = hevc_script(first_block(FirstDense32), next_hevc(sizes[rep], CutUnderrun));
+      script = hevc_script(first_block(FirstDense32), next_hevc(sizes[rep % 4], CutUnderrun));
       tb_top.u_env.tag_script(script);
       slice_of(script, CutUnderrun, bytes, first_end);
 
@@ -538,8 +538,9 @@ module slp_test_repair_walk;
       tb_top.u_env.bytes_of(alone, alone_bytes);
 
       while (bytes.size() > first_end + 1) void'(bytes.pop_back());
-      c = make_case($sformatf("cut after the 32x32 block (second block %0dx%0d)", 1 << sizes[rep],
-                              1 << sizes[rep]), script, bytes, first_end, CutCapacity);
+      c = make_case($sformatf("cut after the 32x32 block (second block %0dx%0d)",
+                              1 << sizes[rep % 4], 1 << sizes[rep % 4]), script, bytes, first_end,
+                    CutCapacity);
       note($sformatf("%s: %s, the 32x32 block alone with its terminate %0d bytes", c.name,
                      outcome(c), alone_bytes.size()));
       res = c.job.model_result;

@@ -436,13 +436,27 @@ Residual blocks and records
 
 The port sends each residual request to the walk of the job's standard
 through a queue. The walk pulses ``done_valid_o`` with the coded_block_flag
-and the count of listed sub-blocks when the block's last bin is committed
-(decoder) or issued (encoder). The encoder's port answers the request then.
-The decoder's port answers it once the record writer has taken the block's
-header beat, the last of its beats, and reported on ``rec_hdr_done_o`` and
-``rec_hdr_fits_o`` of ``slp_core`` whether it fits the capacity. A walk can
-take the next request on the cycle after its last request of a block, and
-does not wait for the record check.
+and the count of listed sub-blocks when the block's last bin is issued
+(encoder), or when no error of the block can follow (decoder): in the cycle
+after its last result, and in the H.265 walk after the range check of a
+sub-block whose level may be out of range. The encoder's port answers the
+request then. The decoder's port counts the block then and answers it once
+the record writer has taken the block's header beat, the last of its beats,
+and reported on ``rec_hdr_done_o`` and ``rec_hdr_fits_o`` of ``slp_core``
+whether it fits the capacity. A walk can take the next request on the cycle
+after its last request of a block, and does not wait for the record check.
+A decoder walk writes the records of every block whose done it has pulsed
+even after an abort, and drops only those of the block still open.
+
+An engine or walk error of a later bin reaches the port after the done of
+the block before it. The engine reports a bin's error no earlier than the
+cycle in which its result would arrive, which is after the last result of
+every earlier block, and the H.265 walk holds back the bins after a
+sub-block whose level may be out of range until its range check has passed.
+The engine's range check cannot fail after a regular, bypass or terminate
+group that starts from a valid state, because every LPS range is below 256
+and the offset stays below the range, so it fails only on an initial or
+re-initialized offset.
 
 The decoder walk writes a block as ``slp_rec_beat_t`` beats: the listed
 sub-blocks, two beats each, then the header beat with ``hdr`` set. The

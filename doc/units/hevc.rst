@@ -110,6 +110,28 @@ drops it. Other errors stop the record stage's input from the next cycle on,
 or in the same cycle for a bad residual request. The result side never
 closes a sub-block in the cycle of its own error.
 
+Range hold
+~~~~~~~~~~
+
+A coefficient can leave the 16-bit range only through a remaining level
+whose prefix ones u and Rice parameter r add up to 17 or more. With u + r at
+most 16 the remaining level is at most 2^14 + 2^(r + 1) - 1, which is
+16,415, so the coefficient is at most 16,418. With u + r of 17 the remaining
+level is at least 2^14 + 2^(r + 1), which is 16,386. The result side flags
+the sub-block from the result that brings the prefix of one of its levels to
+that sum, and the flag goes with the sub-block into the record stage.
+
+While the open sub-block is flagged, or a flagged sub-block has not yet
+passed the range check of the record stage, the request side issues only
+remaining-level groups, and these belong to the flagged sub-block. The first
+request of the next sub-block or block waits until the check has passed, so
+no bin after a sub-block with a level out of range is taken. The level range
+error is then the first error of the job, and the error position ends with
+the last bin of its sub-block. The flag is set at least two groups before
+the flagged level can end, because its suffix has at least 14 bins, so the
+request side sees it before it could issue a later request. Streams without
+such levels are not slowed.
+
 .. list-table:: Decoder requests
    :header-rows: 1
    :widths: 24 76
@@ -207,14 +229,26 @@ The record stage takes a finished sub-block in four steps (remaining values
 with the place of each in the list of remaining levels, levels by rank with
 the hidden sign and the range check, positions in raster order, beats). The
 hidden sign is negative when the sum of the sub-block's levels is odd. The
-header beat and ``done_valid_o`` wait until every request of the block,
-including dropped ones, has its result. ``done_valid_o`` pulses in the cycle
-the header beat enters the 16-beat output queue, with ``done_cbf_o`` 1 and
-``done_sb_count_o``. The port answers the block only once the header has
-passed the record writer's capacity check, so an abort leaves the queue to
-drain. The request side issues only while the queue and the
+header beat waits until every request of the block, including dropped ones,
+has its result. The request side issues only while the queue and the
 record stage can hold three beats for every request that may still close a
 sub-block.
+
+``done_valid_o`` pulses, with ``done_cbf_o`` 1 and ``done_sb_count_o``, once
+no error of the block can follow: in the cycle after the result that
+completes the block's sub-block 0, or, when that sub-block is flagged (see
+Range hold), in the cycle after it passes the range check. It is not raised
+in a cycle of ``abort_i``. No request of the block is on offer by then,
+because an offered request is taken when the engine decodes the group before
+it, but a dropped request may still wait for its result. The port counts the
+block at the pulse and answers it once its header has passed the record
+writer's capacity check.
+
+An abort drops the record stage's entries of a block whose done has not
+pulsed. The entries of blocks whose done has pulsed stay, leave the record
+stage in order and enter the output queue, so the records of every block
+that the port waits to answer are complete. They cannot fail the range
+check, because a flagged sub-block has passed it before its block's done.
 
 Stall causes
 ~~~~~~~~~~~~
@@ -231,7 +265,9 @@ these cases:
   dropped ``CondOnes`` group and one cycle for the decoded state;
 * the greater2 flag, when the last greater1 group of a sub-block without a
   known 1 has two bins;
-* record backpressure, when the output queue fills.
+* record backpressure, when the output queue fills;
+* the first request of a later sub-block or block, while a flagged
+  sub-block waits for its range check.
 
 Errors
 ~~~~~~
@@ -241,8 +277,8 @@ request and writes no further record until ``abort_i``. The errors of the
 result side come in the cycle of the failing result, which is the cycle in
 which the engine takes the failing bins, and ``err_take_o`` is high with
 them. A level range error comes from the record stage once its sub-block is
-complete, after later bins may have been taken, and leaves ``err_take_o``
-low.
+complete and leaves ``err_take_o`` low. No later bin has been taken by then
+(see Range hold).
 
 .. list-table:: Decoder errors
    :header-rows: 1
@@ -386,8 +422,8 @@ Abort and reset
 ---------------
 
 ``abort_i`` and ``job_start_i`` clear both walks: requests in flight are
-forgotten, the decoder's queued records are dropped, and the error of the job
-is cleared. Results that arrive without an outstanding request are ignored.
+forgotten, the decoder drops the records of the block that is not done (see
+Records), and the error of the job is cleared. Results that arrive without an outstanding request are ignored.
 After an abort the encoder takes no further record beat and raises
 ``idle_o`` without waiting for the rest of the packet, which the packet gate
 of ``slp_job`` drops. Sign
@@ -422,7 +458,11 @@ a wrong tag, a wrong ``sb_count``, an empty listed sub-block, an underrun, a
 sign parity violation and a bad magic. Encoder jobs with a bad magic, an
 empty listed sub-block or an underrun in the last of two to five blocks must
 raise the error only after every block ahead of it is done. Aborts and a
-reset in mid-job are each followed by a clean job.
+reset in mid-job are each followed by a clean job. After an abort the
+records of every block whose done has pulsed must arrive complete, and
+nothing of a later block. In the level range jobs, which put the bad level
+in a block before others, the test checks that no bin after the bad
+sub-block was requested before the error.
 
 With a two-cycle result latency and no backpressure, on 16x16 and 32x32
 luma blocks, the walks reach these rates (seed 1):

@@ -135,9 +135,10 @@ decoder, the walk's requests are granted only while a block
 is open and no result of an own request is outstanding, and own requests are
 issued only when no result of a walk request is outstanding. Results return
 in order, so each requester can take every result that arrives while it has
-requests outstanding as its own. A walk must therefore pulse its done only
-after the results of all of its requests, including dropped ones, have
-arrived.
+requests outstanding as its own. A walk may therefore pulse its done while a
+dropped request of the block still waits for its result, but never while a
+request of the block is on offer, because the walk is granted the engine
+only while a block is open.
 
 Checks
 ------
@@ -209,7 +210,10 @@ block's beats in order with the header last, and it pulses
 ``rec_hdr_done_i`` in the cycle after it takes a header beat, with
 ``rec_hdr_fits_i`` high if the header was placed. From its done pulse to
 that check the block waits in a queue of the reorder buffer, and the walk
-goes on with the next block. The oldest waiting block is completed by each
+goes on with the next block. A walk pulses done only once no error of the
+block can follow and keeps writing its records after an abort, so an error
+of a later block, which reaches the port after that done, leaves the block
+to its check. The oldest waiting block is completed by each
 check, ``RspOk`` if it fits and ``RspAborted`` if it does not. A check with
 no block waiting belongs to a block that the job's abort has already
 answered, and is ignored.

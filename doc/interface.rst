@@ -707,7 +707,11 @@ Completion records of 32 bytes go to ``CMPL_BASE + 32 * CMPL_HEAD[3:0]``.
        that hold bits consumed up to and including the failing step. For
        an H.265 level out of range the failing step is the last bin of the
        sub-block that holds the level, because the range is checked once
-       the sub-block, and with it a hidden sign, is complete.
+       the sub-block, and with it a hidden sign, is complete. An error in an
+       earlier bin of that sub-block is reported instead. For
+       ``ErrRecordOverflow`` the failing step is the last bin of the block
+       that does not fit, or an earlier one when the record writer finds
+       the overflow first (see Coefficient records).
        Encoder overflow: the capacity plus one, the position of the first
        byte that did not fit. Other encoder errors: the bytes produced when
        the error was detected, which trails the bins coded before the error
@@ -800,8 +804,13 @@ sub-block 0. A block with ``cbf`` 0 is a header alone.
 
 The decoder writes the header into the slot before the block's sub-blocks
 after the block ends. Its record stream must fit the capacity, otherwise the
-job ends with ``ErrRecordOverflow``. A block is answered only once every one
-of its beats, the header included, has been checked against the capacity,
+job ends with ``ErrRecordOverflow``. Whether a block fits is judged when its
+last bin has been decoded, before any later bin, so the overflow comes ahead
+of every error of a later request. The record writer also drops any beat
+that would pass the capacity, and reports the overflow at once if a beat of
+a block that does not fit reaches it before the block ends. A block is
+answered only once every one of its beats, the header included, has been
+checked against the capacity,
 and a block that does not fit is answered ``RspAborted``. Later residual
 blocks may already have been decoded by then, and are answered
 ``RspAborted`` as well. A job does not end before the records of all its

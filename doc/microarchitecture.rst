@@ -446,7 +446,10 @@ and reported on ``rec_hdr_done_o`` and ``rec_hdr_fits_o`` of ``slp_core``
 whether it fits the capacity. A walk can take the next request on the cycle
 after its last request of a block, and does not wait for the record check.
 A decoder walk writes the records of every block whose done it has pulsed
-even after an abort, and drops only those of the block still open.
+even after an abort, and drops only those of the block still open. It also
+keeps the room that its done blocks have left of ``job_cfg.record_len`` and
+raises ``ErrRecordOverflow`` in place of the done of a block that does not
+fit, so the overflow precedes every bin of a later block.
 
 An engine or walk error of a later bin reaches the port after the done of
 the block before it. The engine reports a bin's error no earlier than the
@@ -454,9 +457,10 @@ cycle in which its result would arrive, which is after the last result of
 every earlier block, and the H.265 walk holds back the bins after a
 sub-block whose level may be out of range until its range check has passed.
 The engine's range check cannot fail after a regular, bypass or terminate
-group that starts from a valid state, because every LPS range is below 256
-and the offset stays below the range, so it fails only on an initial or
-re-initialized offset.
+group that starts from a valid state, whatever the table image holds,
+because every LPS range is an 8-bit value below the range and the offset
+stays below the range, so it fails only on an initial or re-initialized
+offset.
 
 The decoder walk writes a block as ``slp_rec_beat_t`` beats: the listed
 sub-blocks, two beats each, then the header beat with ``hdr`` set. The

@@ -153,7 +153,10 @@ after a terminate bin of 1 until the next initialization.
 initialization or a group's committed bins need more bits than the window
 holds. That request gets no result. The engine takes every bit left in the
 window (``win_take_o`` in the cycle of ``err_o``), so that the window's byte
-position covers the whole slice data.
+position covers the whole slice data. An error of a group therefore comes no
+earlier than its result would: an underrun in the cycle of that result, a
+range error in the cycle after it. The decoder walks rely on this to pulse a
+block's done before an error of a later block's bins can reach the port.
 
 ``err_o`` pulses once. The engine then delivers no results and holds
 ``req_ready_o`` low until ``abort_i``. While ``abort_i`` is high the engine

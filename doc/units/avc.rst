@@ -132,12 +132,24 @@ flight, with its head register and its registered occupancy flags, is
        prefix is issued in the next cycle without waiting for it
 
 A request on offer is kept until the engine takes it, so a continuation
-group may be issued after its prefix has ended. A block is done one cycle
-after its last result: ``done_valid_o`` with ``done_cbf_o`` and
-``done_sb_count_o`` (0 or 1). Its record follows on ``rec_o``: two
-coefficient beats when the flag is 1, then the header beat with ``hdr`` set.
-The port answers the block only once the header has passed the record
-writer's capacity check, so an abort lets the beats drain.
+group may be issued after its prefix has ended. A coefficient whose EG0
+prefix has 14 ones may be out of range, which its sign decides, so the first
+request of the next coefficient waits until the sign result is in. No such
+request is on offer when the wait begins, because the suffix groups come
+first. The level range error therefore comes before any error of a later
+bin.
+
+A block is done one cycle after its last result: ``done_valid_o`` with
+``done_cbf_o`` and ``done_sb_count_o`` (0 or 1). In that cycle the walk
+judges the block's records (16 bytes, or 48 with the flag) against the room
+that the blocks before it have left of ``job_cfg_i.record_len``. A block
+that does not fit raises ``ErrRecordOverflow`` instead of its done, so the
+overflow comes before any bin of a later block. The record of a done block
+follows on ``rec_o``: two coefficient beats when the flag is 1, then the
+header beat with ``hdr`` set. The port answers the block only once the
+header has passed the record writer's capacity check, and an abort lets the
+beats drain. No walk pulses done in the cycle of its own ``err_o`` or
+after it.
 Coefficients are in raster order of the 4x4 block, coefficient ``n`` in bits
 ``16n+15:16n`` of the pair. AC categories leave slot 0 zero, and chroma DC
 fills slots 0 to 3 in list order. The header holds magic 0xB, standard 0,
@@ -204,9 +216,10 @@ charged with the bus error and its abort follows.
 Abort
 -----
 
-On ``abort_i`` a walk stops issuing requests, forgets its requests in flight
-and any record not yet written, takes no further units or blocks until the
-next ``job_start_i``, and reports at most one error per job. The encoder
+On ``abort_i`` a walk stops issuing requests, forgets its requests in flight,
+takes no further units or blocks until the next ``job_start_i``, and reports
+at most one error per job. The decoder still writes the record of a block
+whose done has pulsed, and ``idle_o`` stays low until it has. The encoder
 takes no further record beat, because the packet gate of ``slp_job`` drops
 the rest of the job's record packet, and raises ``idle_o`` without waiting
 for it. A line buffer request already on offer is completed first.
@@ -228,7 +241,8 @@ B.11), every category and list position in frame and field, levels of
 -32768, 32768 and longer, and a reset in mid-job. Sixty further jobs end in
 a level error while the engine refuses every request from the failing bins
 to the abort, and the bench fails if a request is withdrawn before the abort
-or if fewer than five errors come with a request on offer. A further directed job puts
+or if an error comes with a request of a later coefficient on offer. A
+further directed job puts
 the last coefficient at every list position of every category with levels of
 1 to 3, 14 to 18, 29 to 31 and -32768, alone and with an escape at index 0,
 so that a map ended by each request position is followed by every prefix

@@ -126,11 +126,16 @@ passed the range check of the record stage, the request side issues only
 remaining-level groups, and these belong to the flagged sub-block. The first
 request of the next sub-block or block waits until the check has passed, so
 no bin after a sub-block with a level out of range is taken. The level range
-error is then the first error of the job, and the error position ends with
-the last bin of its sub-block. The flag is set at least two groups before
-the flagged level can end, because its suffix has at least 14 bins, so the
-request side sees it before it could issue a later request. Streams without
-such levels are not slowed.
+error therefore comes before any error of a later sub-block or block, and
+its error position ends with the last bin of its sub-block. An error in an
+earlier bin of the same sub-block, such as a prefix of 18 ones or the end of
+the data, comes first and the range is never checked. The flag is set at
+least two groups before the flagged level can end, because its suffix has
+at least 14 bins, so the request side sees it before it could issue a later
+request. Streams without such levels are not slowed. Assertions check that
+only remaining-level groups are offered while the flag holds, that no
+sub-block closes while a flagged one waits for its check, and that a level
+out of range lies in a flagged sub-block.
 
 .. list-table:: Decoder requests
    :header-rows: 1
@@ -234,21 +239,36 @@ has its result. The request side issues only while the queue and the
 record stage can hold three beats for every request that may still close a
 sub-block.
 
+The records of a block take 16 bytes plus 32 for each sub-block written.
+The walk keeps the room that the done blocks of the job have left of
+``job_cfg_i.record_len`` and judges each block against it when it ends: the
+result side in the cycle of the result that completes sub-block 0, from
+both outcomes of that sub-block compared on registers, and the record stage
+after the range check when that sub-block is flagged. A block that does not
+fit raises ``ErrRecordOverflow`` in place of its done, before any bin of a
+later block can fail, and its last sub-block is not written. The record
+writer applies the same rule, so every done block fits there.
+
 ``done_valid_o`` pulses, with ``done_cbf_o`` 1 and ``done_sb_count_o``, once
 no error of the block can follow: in the cycle after the result that
 completes the block's sub-block 0, or, when that sub-block is flagged (see
 Range hold), in the cycle after it passes the range check. It is not raised
-in a cycle of ``abort_i``. No request of the block is on offer by then,
-because an offered request is taken when the engine decodes the group before
-it, but a dropped request may still wait for its result. The port counts the
-block at the pulse and answers it once its header has passed the record
-writer's capacity check.
+in a cycle of ``abort_i`` or after the walk's own error. No request of the
+block is on offer by then, because an offered request is taken when the
+engine decodes the group before it, but a dropped request may still wait for
+its result. The port counts the block at the pulse and answers it once its
+header has passed the record writer's capacity check.
 
 An abort drops the record stage's entries of a block whose done has not
 pulsed. The entries of blocks whose done has pulsed stay, leave the record
 stage in order and enter the output queue, so the records of every block
-that the port waits to answer are complete. They cannot fail the range
-check, because a flagged sub-block has passed it before its block's done.
+that the port waits to answer are complete. Their headers no longer wait for
+results, because the abort forgets the requests in flight, and they cannot
+fail the range check, because a flagged sub-block has passed it before its
+block's done. Sub-block beats of the open block that entered the output
+queue before the abort are written as well, without a header, as the
+interface specification allows. ``idle_o`` stays low until the output queue
+is empty.
 
 Stall causes
 ~~~~~~~~~~~~
@@ -292,6 +312,9 @@ complete and leaves ``err_take_o`` low. No later bin has been taken by then
    * - ``ErrLevelRange``
      - a coefficient above 32767 or below -32768, after the hidden sign; the
        sub-block holding it is not written
+   * - ``ErrRecordOverflow``
+     - the records of a block exceed the room left of the record capacity
+       when the block ends; its last sub-block is not written
    * - ``ErrLastPos``
      - a last position outside the block. The TR prefix is bounded by cMax
        and the largest prefix with its suffix reaches size - 1 exactly, so a
@@ -459,10 +482,14 @@ sign parity violation and a bad magic. Encoder jobs with a bad magic, an
 empty listed sub-block or an underrun in the last of two to five blocks must
 raise the error only after every block ahead of it is done. Aborts and a
 reset in mid-job are each followed by a clean job. After an abort the
-records of every block whose done has pulsed must arrive complete, and
-nothing of a later block. In the level range jobs, which put the bad level
-in a block before others, the test checks that no bin after the bad
-sub-block was requested before the error.
+records of every block whose done has pulsed must arrive complete, and no
+header of a later block, also when the abort comes in the cycle after a done
+pulse with the record output held back. Every block without a level above
+16,385 must be done exactly one cycle after the result that completes it. In
+the level range jobs, which put the bad level in a block before others, the
+test checks that no bin after the bad sub-block was requested before the
+error. Jobs with a record capacity that a block exceeds must raise
+``ErrRecordOverflow`` in the cycle of that block's last result.
 
 With a two-cycle result latency and no backpressure, on 16x16 and 32x32
 luma blocks, the walks reach these rates (seed 1):

@@ -213,7 +213,9 @@ that check the block waits in a queue of the reorder buffer, and the walk
 goes on with the next block. A walk pulses done only once no error of the
 block can follow and keeps writing its records after an abort, so an error
 of a later block, which reaches the port after that done, leaves the block
-to its check. The oldest waiting block is completed by each
+to its check. The walk has also judged at the done that the block fits the
+record capacity, by the writer's own rule, so a check that fails remains a
+guard. The oldest waiting block is completed by each
 check, ``RspOk`` if it fits and ``RspAborted`` if it does not. A check with
 no block waiting belongs to a block that the job's abort has already
 answered, and is ignored.

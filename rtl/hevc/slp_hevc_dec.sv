@@ -6,7 +6,7 @@ module slp_hevc_dec
     input logic rst_ni,
     input logic job_start_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // only the sign hiding flag of the job matters to this walk
+    // only the sign hiding flag and the record capacity of the job matter to this walk
     input slp_job_cfg_t job_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic abort_i,
@@ -53,6 +53,10 @@ module slp_hevc_dec
   logic req_idle;
   logic result_idle;
   logic rec_idle;
+  logic open_range_risk;
+  logic rec_range_risk;
+  logic range_hold;
+  logic [LenW-1:0] room_q;
 
   assign flush = abort_i || job_start_i;
 
@@ -63,6 +67,7 @@ module slp_hevc_dec
       .rst_ni         (rst_ni),
       .flush_i        (flush),
       .halt_i         (halt_q),
+      .range_hold_i   (range_hold),
       .resid_i        (resid_i),
       .resid_valid_i  (resid_valid_i),
       .resid_ready_o  (resid_ready_o),
@@ -85,6 +90,7 @@ module slp_hevc_dec
       .rst_ni           (rst_ni),
       .flush_i          (flush),
       .sign_hiding_i    (job_cfg_i.sign_hiding),
+      .room_i           (room_q),
       .head_i           (head),
       .take_i           (take),
       .bin_res_i        (bin_res_i),
@@ -95,6 +101,7 @@ module slp_hevc_dec
       .hdr_valid_o      (hdr_valid),
       .hdr_o            (hdr),
       .hdr_blk_id_o     (hdr_blk_id),
+      .range_risk_o     (open_range_risk),
       .err_o            (result_err),
       .idle_o           (result_idle)
   );
@@ -104,7 +111,8 @@ module slp_hevc_dec
   ) u_rec (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .flush_i          (flush),
+      .flush_i          (job_start_i),
+      .abort_i          (abort_i),
       .sub_block_valid_i(sub_block_valid && !rec_stop),
       .sub_block_i      (sub_block),
       .sub_block_rem_i  (sub_block_rem),
@@ -112,12 +120,14 @@ module slp_hevc_dec
       .hdr_i            (hdr),
       .hdr_blk_id_i     (hdr_blk_id),
       .busy_blk_i       (busy_blk),
+      .room_i           (room_q),
       .rec_o            (rec_o),
       .rec_valid_o      (rec_valid_o),
       .rec_ready_i      (rec_ready_i),
       .done_valid_o     (done_valid_o),
       .done_sb_count_o  (done_sb_count_o),
       .used_o           (rec_used),
+      .range_risk_o     (rec_range_risk),
       .err_o            (rec_err),
       .idle_o           (rec_idle)
   );
@@ -144,7 +154,22 @@ module slp_hevc_dec
   // A level range error of the record stage stops the record stage itself, so the
   // records of this cycle need not wait for it. The result side raises no sub-block in
   // the cycle of its own error.
-  assign rec_stop = halt_q || bad_req;
+  assign rec_stop   = halt_q || bad_req;
+
+  // Only remaining-level groups, which belong to the flagged sub-block, are issued until its
+  // range check has passed, so a level range error comes before any error of a later bin.
+  assign range_hold = open_range_risk || rec_range_risk;
+
+  // record room left to the job, taken by each block at its done
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= '0;
+    end else if (job_start_i) begin
+      room_q <= job_cfg_i.record_len;
+    end else if (done_valid_o) begin
+      room_q <= room_q - block_record_bytes(done_sb_count_o);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,6 +185,7 @@ module slp_hevc_dec
   assign idle_o = req_idle && result_idle && rec_idle;
 
   `SLP_ASSERT(err_is_event, err_o.valid |=> !err_o.valid || flush)
+  `SLP_ASSERT(done_fits, done_valid_o |-> room_q >= block_record_bytes(done_sb_count_o))
   `SLP_ASSERT_KNOWN(req_valid_known, bin_req_valid_o)
   `SLP_ASSERT_KNOWN(rec_valid_known, rec_valid_o)
   `SLP_ASSERT(rec_hold, rec_valid_o && !rec_ready_i && !flush |=> rec_valid_o)

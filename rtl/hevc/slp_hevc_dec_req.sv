@@ -8,6 +8,7 @@ module slp_hevc_dec_req
     input logic rst_ni,
     input logic flush_i,
     input logic halt_i,
+    input logic range_hold_i,
     input slp_resid_t resid_i,
     input logic resid_valid_i,
     output logic resid_ready_o,
@@ -436,7 +437,7 @@ module slp_hevc_dec_req
     );
   end
 
-  assign want = form_want[pick];
+  assign want = form_want[pick] && (!range_hold_i || form_desc[pick].kind == DescRem);
   assign req = form_req[pick];
   assign issue_state = form_issue_state[pick];
   assign issue_reset = form_issue_reset[pick];
@@ -658,6 +659,7 @@ module slp_hevc_dec_req
       (state_q.phase == PhIdle) && !pending_valid_q && (outstanding_q == 2'd0) && !hold_q;
 
   `SLP_ASSERT(out_bounded, outstanding_q <= 2'd2)
+  `SLP_ASSERT(range_hold_rem_only, present && range_hold_i |-> push_desc.kind == DescRem)
   `SLP_ASSERT(start_contexts, pending_valid_q |-> start_ctx_q == start_ctx_live)
   `SLP_ASSERT(live_contexts, want_ok && can_go && !hold_q |-> ctx == live_ctx)
   `SLP_ASSERT(fill_before_result, mask_fill_q |-> !(result_now && mask_fill_entry_q == 1'b0))

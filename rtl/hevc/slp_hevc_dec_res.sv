@@ -6,6 +6,7 @@ module slp_hevc_dec_res
     input logic rst_ni,
     input logic flush_i,
     input logic sign_hiding_i,
+    input logic [LenW-1:0] room_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // the descriptor also carries fields that only the request side reads
     input slp_hevc_desc_t head_i,
@@ -19,6 +20,7 @@ module slp_hevc_dec_res
     output logic hdr_valid_o,
     output slp_rec_hdr_t hdr_o,
     output logic hdr_blk_id_o,
+    output logic range_risk_o,
     output slp_err_ev_t err_o,
     output logic idle_o
 );
@@ -61,6 +63,7 @@ module slp_hevc_dec_res
     logic rem_started;
     slp_rem_state_t rem;
     slp_rem_raw_t [15:0] rem_raw;
+    logic range_risk;
   } state_t;
 
   state_t state_q;
@@ -90,6 +93,9 @@ module slp_hevc_dec_res
   logic gt_done_d;
   logic hidden_d;
   logic complete;
+  logic fits_listed;
+  logic fits_unlisted;
+  logic no_room;
   /* verilator lint_off UNUSEDSIGNAL */
   // the closing state, of which the sub-block fields go out
   state_t closing;
@@ -139,6 +145,7 @@ module slp_hevc_dec_res
     cleared.sign_count = '0;
     cleared.rem_started = 1'b0;
     cleared.rem = '0;
+    cleared.range_risk = 1'b0;
     return cleared;
   endfunction
 
@@ -355,10 +362,16 @@ module slp_hevc_dec_res
                 state_d.rem_started = 1'b1;
                 if (finished) begin
                   state_d.rem_raw[rem_index] = raw;
+                  if (rem_range_risk(raw.ones, raw.rice)) begin
+                    state_d.range_risk = 1'b1;
+                  end
                 end
               end
             end
             state_d.rem = rem_fast.state;
+            if (rem_range_risk(state_d.rem.ones, state_d.rem.rice)) begin
+              state_d.range_risk = 1'b1;
+            end
           end
           if (rem_err_fast) begin
             err_now  = 1'b1;
@@ -438,8 +451,16 @@ module slp_hevc_dec_res
 
   // sub-block and header out on the cycle the block's state closes
   assign hdr_blk_id_o = state_q.blk_id;
-  assign sub_block_valid_o = complete && (closing.sig_count != '0);
-  assign hdr_valid_o = complete && (closing.sub_block == '0);
+  // The block's records are judged against the room left when its last sub-block closes, so an
+  // overflow comes before any error of a later block. Both outcomes of the closing sub-block
+  // are compared from registers. A flagged sub-block is judged after its range check instead.
+  assign fits_unlisted = (room_i >= block_record_bytes(state_q.sb_count));
+  assign fits_listed = (room_i >= block_record_bytes(state_q.sb_count + 1'b1));
+  assign no_room = complete && (closing.sub_block == '0) && !closing.range_risk &&
+      !((closing.sig_count != '0) ? fits_listed : fits_unlisted);
+
+  assign sub_block_valid_o = complete && !no_room && (closing.sig_count != '0);
+  assign hdr_valid_o = complete && !no_room && (closing.sub_block == '0);
   assign sub_block_o.sig = closing.sig;
   assign sub_block_o.sig_count = closing.sig_count;
   assign sub_block_o.gt1 = closing.gt1;
@@ -448,7 +469,11 @@ module slp_hevc_dec_res
   assign sub_block_o.sign = closing.sign;
   assign sub_block_o.hidden = hidden_d;
   assign sub_block_o.scan_idx = closing.blk.scan_idx;
+  assign sub_block_o.range_risk = closing.range_risk;
   assign sub_block_rem_o = closing.rem_raw;
+
+  // the open sub-block may hold a level out of range, so later bins wait for its check
+  assign range_risk_o = state_q.in_sub_block && state_q.range_risk;
 
   assign decoded_o.blk_id = state_q.blk_id;
   assign decoded_o.prefix_done = state_q.x_done && state_q.y_done;
@@ -486,13 +511,13 @@ module slp_hevc_dec_res
       plan_q <= complete ? '0 : plan_d;
       gt_done_q <= complete ? 1'b0 : gt_done_d;
       hidden_q <= complete ? 1'b0 : hidden_d;
-      if (err_now) begin
+      if (err_now || no_room) begin
         err_q <= 1'b1;
       end
     end
   end
 
-  assign err_o.valid = err_now && !err_q;
+  assign err_o.valid = (err_now || no_room) && !err_q;
 
   `SLP_ASSERT(rem_zero_before_use,
               !state_q.rem_started |-> {1'b0, state_q.rem[RemStateW-2:0]} == '0)
@@ -510,7 +535,7 @@ module slp_hevc_dec_res
   `SLP_ASSERT(
       rem_group_whole,
       take_i && !err_q && !bin_res_i.dropped && head_i.kind == DescRem |-> rem_fast.state == rem_whole)
-  assign err_o.code = err_code;
+  assign err_o.code = no_room ? ErrRecordOverflow : err_code;
   assign idle_o = !state_q.active;
 
 endmodule

@@ -361,6 +361,7 @@ package slp_hevc_pkg;
     logic [15:0] sign;
     logic hidden;
     logic [1:0] scan_idx;
+    logic range_risk;
   } slp_hevc_sb_t;
 
   // encoder work items in coding order
@@ -675,6 +676,14 @@ package slp_hevc_pkg;
     state = '0;
     state.done = (count == '0);
     return state;
+  endfunction
+
+  // A remaining level can take its coefficient out of the 16-bit range only when its prefix ones
+  // and Rice parameter add up to this sum or more; below it the level is at most 16,415.
+  localparam int unsigned RangeRiskSum = 17;
+
+  function automatic logic rem_range_risk(input logic [4:0] ones, input logic [2:0] rice);
+    return (6'(ones) + 6'(rice)) >= 6'(RangeRiskSum);
   endfunction
 
   // value of a finished coeff_abs_level_remaining, saturated to 16 bits

@@ -396,6 +396,11 @@ package slp_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // record bytes of a decoder block: the header and two beats for each listed sub-block
+  function automatic logic [LenW-1:0] block_record_bytes(input logic [SbCountW-1:0] sb_count);
+    return LenW'(16) + (LenW'(sb_count) << 5);
+  endfunction
+
   // decoder bin request from the walks and the syntax front end
   typedef enum logic [1:0] {
     BinRegular = 2'd0,

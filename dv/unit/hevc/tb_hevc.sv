@@ -103,6 +103,19 @@ module tb_hevc;
   tb_beat_t exp_beats[$];
   bit exp_hdr[$];
   int exp_done[$];
+  // beats of each block still to be done, and the beats of done blocks against those taken,
+  // so that an abort can be checked to leave the records of every done block complete
+  int exp_blk_beats[$];
+  longint beats_taken;
+  longint beats_of_done;
+  bit after_abort;
+  // Bins left after each block still to be closed, and the edge that delivered the result
+  // completing each block not yet done. An unflagged block is done in the cycle after that
+  // result, which the checker samples two edges after the delivery.
+  int bins_after[$];
+  bit may_hold[$];
+  longint closed_at[$];
+  longint done_delays[4];
   slp_resid_t resid_q[$];
   int errors;
   longint cycle;
@@ -117,6 +130,7 @@ module tb_hevc;
   typedef struct {
     slp_bin_res_t res;
     longint due;
+    int left;
   } pend_t;
   pend_t pipe[$];
   longint last_due;
@@ -132,6 +146,7 @@ module tb_hevc;
   longint first_cycle;
   longint last_cycle;
   int err_seen[$];
+  longint err_cycle;
   bit trace;
   longint idle_by_phase[16];
   // late choices of the decoder walk by phase, greater1 group after the first, and choice
@@ -265,6 +280,7 @@ module tb_hevc;
               ref_bins.size() ? ref_bins[0].ctx : -1, ref_bins.size() ? ref_bins[0].value : 0);
         end
         p.res = serve(bin_req);
+        p.left = ref_bins.size();
         if (trace)
           $display(
               "%0d   -> dropped %0d count %0d value %b",
@@ -284,6 +300,10 @@ module tb_hevc;
       if (pipe.size() != 0 && pipe[0].due <= cycle + 1) begin
         bin_res <= pipe[0].res;
         bin_res_valid <= 1'b1;
+        if (bins_after.size() != 0 && !pipe[0].res.dropped && pipe[0].left <= bins_after[0]) begin
+          void'(bins_after.pop_front());
+          closed_at.push_back(cycle);
+        end
         void'(pipe.pop_front());
       end else begin
         bin_res_valid <= 1'b0;
@@ -338,11 +358,30 @@ module tb_hevc;
                  exp_beats[0]
                  ));
           end
+          if (after_abort && rec.hdr && beats_taken >= beats_of_done) begin
+            fail("header of a block that was not done written after the abort");
+          end
           void'(exp_beats.pop_front());
           void'(exp_hdr.pop_front());
+          beats_taken++;
         end
       end
       if (done_valid) begin
+        if (after_abort) fail("done after the abort");
+        if (exp_blk_beats.size() != 0) begin
+          beats_of_done += exp_blk_beats.pop_front();
+        end
+        if (closed_at.size() == 0) begin
+          fail("done before the result that completes the block");
+        end else begin
+          done_delays[(cycle - closed_at[0] > 3) ? 3 : cycle - closed_at[0]]++;
+          if (!may_hold[0] && cycle - closed_at[0] != 2) begin
+            fail($sformatf("done %0d edges after the block's last result, expected 2",
+                           cycle - closed_at[0]));
+          end
+          void'(closed_at.pop_front());
+          void'(may_hold.pop_front());
+        end
         if (exp_done.size() == 0) begin
           fail("done with none expected");
         end else begin
@@ -354,6 +393,7 @@ module tb_hevc;
         end
       end
       if (err.valid) begin
+        if (err_seen.size() == 0) err_cycle = cycle;
         err_seen.push_back(int'(err.code));
         if (trace) begin
           $display("%0d err %h: blk %0d/%0d/%0d x %0d y %0d sfx %b/%0d", cycle, err.code,
@@ -715,11 +755,12 @@ module tb_hevc;
     $display("%s: %s", name, (errors == errors_before) ? "ok" : "failed");
   endtask
 
-  task automatic start_job(bit sign_hiding);
+  task automatic start_job(bit sign_hiding, input logic [LenW-1:0] capacity = '1);
     @(negedge clk);
     job_cfg = '0;
     job_cfg.standard = StdHevc;
     job_cfg.sign_hiding = sign_hiding;
+    job_cfg.record_len = capacity;
     job_start = 1'b1;
     @(negedge clk);
     job_start = 1'b0;
@@ -728,6 +769,22 @@ module tb_hevc;
   task automatic load_blocks(ref tb_block_t blks[$], input bit sign_hiding);
     tb_beat_t beats[$];
     int sb_count;
+    tb_bin_t stream[$];
+    bit big;
+    exp_blk_beats.delete();
+    beats_taken = 0;
+    beats_of_done = 0;
+    after_abort = 0;
+    bins_after.delete();
+    may_hold.delete();
+    closed_at.delete();
+    for (int i = blks.size() - 1; i >= 0; i--) begin
+      bins_after.push_front(stream.size());
+      code_block(blks[i], sign_hiding, stream);
+      big = 0;
+      foreach (blks[i].coef[n]) big = big || blks[i].coef[n] > 16385 || blks[i].coef[n] < -16385;
+      may_hold.push_front(big);
+    end
     foreach (blks[i]) begin
       code_block(blks[i], sign_hiding, ref_bins);
       decoder_beats(blks[i], beats, sb_count);
@@ -735,6 +792,7 @@ module tb_hevc;
         exp_beats.push_back(beats[j]);
         exp_hdr.push_back(j == beats.size() - 1);
       end
+      exp_blk_beats.push_back(beats.size());
       exp_done.push_back(sb_count);
       resid_q.push_back(resid_of(blks[i]));
     end
@@ -789,6 +847,9 @@ module tb_hevc;
       if (idle_by_phase[i] != 0) $write(" %0d:%0d", i, idle_by_phase[i]);
       $write("\n");
     end
+    $display("%s: done delays of 2, 3 and more edges: %0d %0d %0d", name, done_delays[2],
+             done_delays[3], done_delays[0] + done_delays[1]);
+    done_delays = '{default: 0};
     $display("%s: %s", name, (errors == errors_before) ? "ok" : "failed");
   endtask
 
@@ -986,30 +1047,149 @@ module tb_hevc;
     $display("%s: %s", name, (errors == errors_before) ? "ok" : "failed");
   endtask
 
-  // abort or reset in the middle of a job, then a clean job
-  task automatic run_dec_cut(string name, ref tb_block_t blks[$], input bit use_reset);
+  // Abort or reset in the middle of a job, then a clean job. After an abort every done block's
+  // records must arrive complete, followed at most by sub-block beats of the open block. With
+  // after_done set, the abort comes in the cycle after that many done pulses, as an error of
+  // the next block's first bins would.
+  task automatic run_dec_cut(string name, ref tb_block_t blks[$], input bit use_reset,
+                             input int after_done = 0);
+    longint start;
+    int errors_before;
+    int dones_left;
+    errors_before = errors;
+    start_job(1);
+    ref_bins.delete();
+    exp_beats.delete();
+    exp_hdr.delete();
+    exp_done.delete();
+    err_seen.delete();
+    load_blocks(blks, 1);
+    if (after_done > 0) begin
+      dones_left = exp_done.size() - after_done;
+      start = cycle;
+      while (exp_done.size() > dones_left && cycle - start < 100000) @(posedge clk);
+      if (exp_done.size() > dones_left) fail($sformatf("%s: block %0d never done", name, after_done));
+    end else begin
+      repeat (50 + $urandom_range(200)) @(posedge clk);
+    end
+    @(negedge clk);
+    if (use_reset) rst_n = 1'b0;
+    else abort = 1'b1;
+    after_abort = !use_reset;
+    @(negedge clk);
+    rst_n = 1'b1;
+    abort = 1'b0;
+    resid_q.delete();
+    start = cycle;
+    while (!idle && cycle - start < 200) @(posedge clk);
+    if (!idle) fail($sformatf("%s: not idle after the cut", name));
+    if (!use_reset && beats_taken < beats_of_done) begin
+      fail($sformatf("%s: %0d record beats of done blocks missing after the abort", name,
+                     beats_of_done - beats_taken));
+    end
+    if (err_seen.size() != 0) fail($sformatf("%s: error %h", name, err_seen[0]));
+    dones_left = exp_done.size();
+    after_abort = 0;
+    exp_beats.delete();
+    exp_hdr.delete();
+    exp_done.delete();
+    $display("%s: %0d of %0d blocks done, %0d record beats after them: %s", name,
+             blks.size() - dones_left, blks.size(), beats_taken - beats_of_done,
+             (errors == errors_before) ? "ok" : "failed");
+  endtask
+
+  // Blocks with a record capacity that block bad exceeds by one beat. The overflow must come
+  // in the cycle of that block's last result, after the done of every block before it.
+  task automatic run_dec_full(string name, ref tb_block_t blks[$], input int bad);
+    tb_beat_t beats[$];
+    int sb_count;
+    longint capacity;
+    longint start;
+    int errors_before;
+    errors_before = errors;
+    capacity = 0;
+    for (int i = 0; i <= bad; i++) begin
+      decoder_beats(blks[i], beats, sb_count);
+      capacity += 16 * beats.size();
+    end
+    start_job(1, LenW'(capacity - 16));
+    ref_bins.delete();
+    exp_beats.delete();
+    exp_hdr.delete();
+    exp_done.delete();
+    err_seen.delete();
+    load_blocks(blks, 1);
+    start = cycle;
+    while (err_seen.size() == 0 && cycle - start < 20000) @(posedge clk);
+    if (err_seen.size() != 1 || err_seen[0] != ErrRecordOverflow) begin
+      fail($sformatf("%s: expected a record overflow, saw %0d errors", name, err_seen.size()));
+    end else if (closed_at.size() != 1 || err_cycle != closed_at[0] + 1) begin
+      fail($sformatf("%s: overflow %0d edges after the block's last result", name,
+                     (closed_at.size() != 0) ? err_cycle - closed_at[$] : -1));
+    end
+    if (exp_done.size() != blks.size() - bad) begin
+      fail($sformatf("%s: %0d blocks done, expected %0d", name, blks.size() - exp_done.size(), bad));
+    end
+    repeat ($urandom_range(5)) @(posedge clk);
+    @(negedge clk);
+    abort = 1'b1;
+    after_abort = 1;
+    @(negedge clk);
+    abort = 1'b0;
+    resid_q.delete();
+    start = cycle;
+    while (!idle && cycle - start < 200) @(posedge clk);
+    if (!idle) fail($sformatf("%s: not idle after the abort", name));
+    if (beats_taken < beats_of_done) fail($sformatf("%s: records of done blocks missing", name));
+    after_abort = 0;
+    exp_beats.delete();
+    exp_hdr.delete();
+    exp_done.delete();
+    $display("%s: %s", name, (errors == errors_before) ? "ok" : "failed");
+  endtask
+
+  // A level out of range in a block that others follow. The blocks ahead of it must be done
+  // with their records, and no bin after the bad sub-block may be requested before the error.
+  task automatic run_dec_range(string name, ref tb_block_t blks[$], input int bad);
+    tb_bin_t later[$];
     longint start;
     int errors_before;
     errors_before = errors;
     start_job(1);
     ref_bins.delete();
-    err_seen.delete();
-    load_blocks(blks, 1);
-    repeat (50 + $urandom_range(200)) @(posedge clk);
-    @(negedge clk);
-    if (use_reset) rst_n = 1'b0;
-    else abort = 1'b1;
-    @(negedge clk);
-    rst_n = 1'b1;
-    abort = 1'b0;
-    resid_q.delete();
     exp_beats.delete();
     exp_hdr.delete();
     exp_done.delete();
+    err_seen.delete();
+    load_blocks(blks, 1);
+    for (int i = bad + 1; i < blks.size(); i++) code_block(blks[i], 1, later);
     start = cycle;
-    while (!idle && cycle - start < 100) @(posedge clk);
-    if (!idle) fail($sformatf("%s: not idle after the cut", name));
-    if (err_seen.size() != 0) fail($sformatf("%s: error %h", name, err_seen[0]));
+    while (err_seen.size() == 0 && cycle - start < 20000) @(posedge clk);
+    if (err_seen.size() != 1 || err_seen[0] != ErrLevelRange) begin
+      fail($sformatf("%s: expected a level range error, saw %0d errors", name, err_seen.size()));
+    end
+    if (ref_bins.size() != later.size()) begin
+      fail($sformatf("%s: %0d bins after the bad sub-block requested before the error", name,
+                     later.size() - ref_bins.size()));
+    end
+    if (exp_done.size() != blks.size() - bad) begin
+      fail($sformatf("%s: %0d blocks done, expected %0d", name, blks.size() - exp_done.size(), bad));
+    end
+    repeat ($urandom_range(5)) @(posedge clk);
+    @(negedge clk);
+    abort = 1'b1;
+    after_abort = 1;
+    @(negedge clk);
+    abort = 1'b0;
+    resid_q.delete();
+    start = cycle;
+    while (!idle && cycle - start < 200) @(posedge clk);
+    if (!idle) fail($sformatf("%s: not idle after the abort", name));
+    if (beats_taken < beats_of_done) fail($sformatf("%s: records of done blocks missing", name));
+    after_abort = 0;
+    exp_beats.delete();
+    exp_hdr.delete();
+    exp_done.delete();
     $display("%s: %s", name, (errors == errors_before) ? "ok" : "failed");
   endtask
 
@@ -1101,6 +1281,29 @@ module tb_hevc;
     blks[0].coef[0] = 1;
     run_dec_err("dec bad request", blks, ErrRequest, 0, 1);
 
+    // levels out of range with blocks before and after them, at full and slow record rates
+    for (int rep = 0; rep < 8; rep++) begin
+      blks.delete();
+      random_blocks(blks, 1 + rep % 3, 1);
+      blks.push_back(escape_block((rep % 2 == 0) ? 32769 : -32769, 210 + rep));
+      blks[blks.size()-1].tq_bypass = 1;
+      random_blocks(blks, 2, 1);
+      rec_ready_pct = (rep < 4) ? 100 : 20;
+      run_dec_range($sformatf("dec level range before later blocks %0d", rep), blks,
+                    blks.size() - 3);
+    end
+    rec_ready_pct = 100;
+
+    // a block that overflows the record capacity, with blocks before and after it
+    for (int rep = 0; rep < 8; rep++) begin
+      blks.delete();
+      random_blocks(blks, 1 + rep % 4, 1);
+      random_blocks(blks, 2, 1);
+      rec_ready_pct = (rep < 4) ? 100 : 20;
+      run_dec_full($sformatf("dec record overflow %0d", rep), blks, blks.size() - 2);
+    end
+    rec_ready_pct = 100;
+
     // encoder record errors
     for (int fault = 0; fault < 6; fault++) begin
       blks.delete();
@@ -1140,6 +1343,18 @@ module tb_hevc;
     blks.delete();
     random_blocks(blks, 10, 1);
     run_dec("dec after abort", blks, 1);
+
+    // an abort in the cycle after a done pulse, with the records held back
+    for (int rep = 0; rep < 12; rep++) begin
+      blks.delete();
+      random_blocks(blks, 6, 1);
+      rec_ready_pct = 10 + 10 * (rep % 4);
+      run_dec_cut($sformatf("dec abort after done %0d", rep), blks, 0, 1 + rep % 5);
+    end
+    rec_ready_pct = 100;
+    blks.delete();
+    random_blocks(blks, 10, 1);
+    run_dec("dec after aborts", blks, 1);
     blks.delete();
     random_blocks(blks, 20, 1);
     run_dec_cut("dec reset mid-job", blks, 1);

@@ -136,6 +136,11 @@ module slp_avc_dec
   logic level_done;
   logic [14:0] suffix_next;
   logic [CoefW-1:0] level_value;
+  logic req_valid;
+  logic range_wait;
+  logic block_end;
+  logic no_room;
+  logic [LenW-1:0] room_q;
 
   // coded_block_flag contexts and units
   slp_avc_cbf u_cbf (
@@ -261,7 +266,10 @@ module slp_avc_dec
       coef_q <= '0;
       err_q <= '0;
     end else begin
-      err_q <= '{valid: err_now && !abort_i, code: err_code};
+      err_q <= '{
+          valid: (err_now || no_room) && !abort_i,
+          code: no_room ? ErrRecordOverflow : err_code
+      };
       if (job_start_i || take_block) begin
         cbf_q <= 1'b0;
         prefix_q <= '0;
@@ -418,11 +426,18 @@ module slp_avc_dec
       .halt_i         (halt_q),
       .abort_i        (abort_i),
       .bin_req_o      (bin_req_o),
-      .bin_req_valid_o(bin_req_valid_o),
+      .bin_req_valid_o(req_valid),
       .desc_o         (desc_in),
       .group_bins_o   (group_bins)
   );
 
+  // A level whose EG0 prefix has the most ones allowed may be out of range, which its sign
+  // decides. The next coefficient waits for that result, so that the range error comes before
+  // any error of a later bin. No such request can be on offer when the wait begins, because the
+  // suffix groups come first.
+  assign range_wait = (suffix_k_q == 4'(AvcEg0PrefixMax)) && (issue_state == WalkPrefix0) &&
+      !req_held_q;
+  assign bin_req_valid_o = req_valid && !range_wait;
   assign accept = bin_req_valid_o && bin_req_ready_i;
   assign desc_push = accept;
 
@@ -476,8 +491,12 @@ module slp_avc_dec
     end
   end
 
-  assign done = (state_q == WalkDone) && (desc_count == '0) && (rec_state_q == OutIdle) &&
+  // The block's records are judged against the room left at its end, so an overflow comes
+  // before any error of a later block.
+  assign block_end = (state_q == WalkDone) && (desc_count == '0) && (rec_state_q == OutIdle) &&
       !halt_q && !abort_i && !err_q.valid && !fail_q;
+  assign no_room = block_end && (room_q < block_record_bytes(SbCountW'(cbf_q)));
+  assign done = block_end && !no_room;
   assign take_block = resid_valid_i && resid_ready_o;
   assign resid_ready_o = (state_q == WalkIdle || done) && cbf_ready && !halt_q && !abort_i;
 
@@ -590,6 +609,17 @@ module slp_avc_dec
 
   // records
 
+  // record room left to the job, taken by each block at its done
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= '0;
+    end else if (job_start_i) begin
+      room_q <= job_cfg_i.record_len;
+    end else if (done) begin
+      room_q <= room_q - block_record_bytes(SbCountW'(cbf_q));
+    end
+  end
+
   // A block's beats are loaded at its done pulse, and an abort lets them drain, because the port
   // answers the block once its header has passed the writer's capacity check. The job closes once
   // they are written.
@@ -652,6 +682,8 @@ module slp_avc_dec
   `SLP_ASSERT(req_stable, bin_req_valid_o && !bin_req_ready_i && !abort_i |=> $stable(bin_req_o)
                           || abort_i)
   `SLP_ASSERT(quiet_after_error, fail_q |-> !bin_req_valid_o || req_held_q)
+  `SLP_ASSERT(range_wait_not_offered,
+              req_held_q && state_q == WalkPrefix0 |-> suffix_k_q != 4'(AvcEg0PrefixMax))
   `SLP_ASSERT(
       unary_after_full_prefix,
       result_take && desc_head.kind == DescUnary && !bin_res_i.dropped |-> prefix_q == 4'(AvcPrefixMax))

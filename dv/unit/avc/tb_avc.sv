@@ -477,6 +477,7 @@ module avc_dec_env (
     job_cfg = '0;
     job_cfg.standard = StdAvc;
     job_cfg.field_pic = field;
+    job_cfg.record_len = '1;
     @(posedge clk);
     job_start <= 1'b1;
     @(posedge clk);
@@ -747,12 +748,14 @@ module avc_dec_env (
       end
     end
 
-    // level errors while the engine takes no request: the walk must hold its request
+    // Level errors while the engine takes nothing after the failing bins. The walk offers no
+    // request of a later coefficient before a level that may be out of range has its sign, so
+    // no error may find one on offer.
     hold_at_error = 1'b1;
     for (int j = 0; j < 60; j++) random_job(RandomJobs + j, 1'b1);
     hold_at_error = 1'b0;
-    $display("decoder: %0d errors raised with a request on offer", held_at_error);
-    if (held_at_error < 5) fail("too few errors raised with a request on offer");
+    $display("decoder: %0d level errors raised with a later request on offer", held_at_error);
+    if (held_at_error != 0) fail("a level error raised with a later request on offer");
 
     $display("decoder: blocks %0d, bins %0d, %0d busy cycles (%0.2f bins per cycle)", blocks_done,
              bins_served, busy_cycles, real'(bins_served) / real'(busy_cycles));
@@ -1150,6 +1153,7 @@ module avc_enc_env (
     job_cfg = '0;
     job_cfg.standard = StdAvc;
     job_cfg.field_pic = field;
+    job_cfg.record_len = '1;
     @(posedge clk);
     job_start <= 1'b1;
     @(posedge clk);

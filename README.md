@@ -307,12 +307,6 @@ its interface specification allows.
   counts the header's slot. The records of every block answered `RspOk` are
   complete, unless a record write gets an error response, which can arrive
   after its block was answered.
-- An error that the H.265 decoder walk finds after it has taken the next
-  block (a level range error, which is checked at the end of its sub-block)
-  may count that next block in word 6 as well, and an engine error in the
-  first bins of a block may in principle arrive while the header of the
-  block before it is still in the record stage. Review found both; no test
-  sends either case.
 - The reference model answers the begin of a job whose initial offset is
   510 or 511 `RspAborted`, where the interface specification answers it
   `RspOk`, and gives an encoder overflow's position as the capacity rather

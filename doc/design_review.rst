@@ -690,3 +690,53 @@ of unit items).
      - The port is not idle in a cycle where it takes an item, so the load
        is rejected with ``TABLE_ERROR``.
      - ``rdo_load_race``
+
+Decoder done pulse
+------------------
+
+A fault found at the decoder's ports changed when the decoder walks pulse a
+block's done. A reviewer who had no part in the change read the changed
+specification before its RTL was written. The fault (W1) and each finding
+that held are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A fully decoded H.265 block whose header was still in the record
+       stage was answered ``RspAborted`` and left out of word 6 when the
+       next block's first bins ran out of data, and its records were
+       flushed.
+     - high
+     - The H.265 walk pulses done in the cycle after the block's last
+       result and keeps the records of done blocks through an abort.
+     - ``walk_done_cut``, ``walk_done_sweep``, ``unit-hevc``
+   * - W2
+     - An H.265 level out of range lost to an error in the bins of the next
+       sub-block or block, which the walk had already issued.
+     - high
+     - A sub-block whose prefix ones and Rice parameter reach 17 holds every
+       later request until its range check.
+     - ``range_order_cut``, ``range_order_random``, ``unit-hevc``
+   * - W3
+     - An H.264 level out of range, reported a cycle after its sign, lost to
+       an underrun of the next coefficient's prefix in the same cycle.
+     - high
+     - The next coefficient waits behind a level whose EG0 prefix has 14
+       ones until its sign result.
+     - ``range_order_cut``, ``unit-avc``
+   * - W4
+     - A done block whose records did not fit lost to an error of the next
+       block's bins that came before its header reached the writer, so the
+       job named the later block.
+     - medium
+     - Both decoder walks judge a block's records against the room left of
+       the capacity when it ends and raise ``ErrRecordOverflow`` in place
+       of its done.
+     - ``record_overflow_sweep``, ``unit-hevc``

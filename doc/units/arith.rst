@@ -155,6 +155,14 @@ holds. That request gets no result. The engine takes every bit left in the
 window (``win_take_o`` in the cycle of ``err_o``), so that the window's byte
 position covers the whole slice data.
 
+``init_wait_o`` is high from the cycle after ``job_start_i``, and from the
+cycle after a raw request with ``raw_reinit`` is accepted, until the cycle
+after the new offset has passed the range check. After an initialization
+that fails, by running out of bits or with an offset of 510 or 511, it stays
+high until ``abort_i``. The port takes no request that it answers without the
+engine while it is high, because such an error is charged to the next
+request.
+
 ``err_o`` pulses once. The engine then delivers no results and holds
 ``req_ready_o`` low until ``abort_i``. While ``abort_i`` is high the engine
 empties, accepts requests and drops them without results. ``job_start_i``
@@ -342,7 +350,10 @@ the first cycle after the reset) check the error and recovery paths. A window
 that refills one or two bits at a time runs empty under waiting groups. Every
 refusal of a request must be explained by ``stall_window_o``,
 ``stall_init_o``, an abort or a range error in the next cycle, or the run
-fails with a hazard stall.
+fails with a hazard stall. ``init_wait_o`` must be high whenever
+``stall_init_o`` is, low with every result that does not end a
+re-initialization, and high from the error of a failed initialization until
+the abort.
 
 The encoder bench compares every packed bit and every context write with the
 behavioral encoder under packer backpressure, including outstanding runs of

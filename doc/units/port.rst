@@ -52,8 +52,9 @@ A request passes through four parts.
 3. A reorder buffer of eight entries holds one entry per owed response.
    An entry is written when its request is issued and completed in place by
    the engine results (decoder), the walk's done pulse (encoder blocks), the
-   record check of the block's header (decoder blocks) or the end of the job
-   (a terminate bin that ends it).
+   record check of the block's header (decoder blocks), the end of the job
+   (a terminate bin that ends it) or the entries ahead of it (unit
+   requests).
 4. The oldest completed entry moves into a response register, one per
    cycle, which drives ``syn_rsp_o``.
 
@@ -73,6 +74,8 @@ A block counts as open from the cycle it is queued to the walk's done pulse.
        group of four per cycle
    * - response of a request completed at issue
      - in the second cycle after it leaves the input queue, at the earliest
+   * - response of a unit request
+     - in the third cycle after it leaves the input queue, at the earliest
    * - ``syn_req_ready_o`` after reset
      - low during the port's reset and in the first cycle after it
 
@@ -109,9 +112,10 @@ Requests
        0 aligns or re-initializes only); the response echoes ``value``
        masked to ``count`` bits
    * - ``SynUnit``
-     - forwarded on ``unit_o`` in an H.264 job once the residual queue is
-       empty, answered when the walk takes it; answered at once in an H.265
-       job and not forwarded
+     - taken once ``init_wait_i`` is low; in an H.264 job forwarded on
+       ``unit_o`` once the residual queue is empty and taken when the walk
+       takes it, in an H.265 job not forwarded; answered as described under
+       Unit requests
      - the same
    * - ``SynResidual``
      - queued for the walk of the job's standard; ``cbf`` and ``sb_count``
@@ -121,12 +125,14 @@ Requests
        walk's done pulse
    * - ``SynSnapshot``
      - a copy of kind ``snap`` (see Snapshots) once no block is open or
-       waits for its record check and every own engine request has its
-       result
+       waits for its record check, every own engine request has its result,
+       ``init_wait_i`` is low and no block of the job has failed its record
+       check
      - the same, once no block is open and ``arith_idle_i`` is high
    * - ``SynAbort``
      - ``ErrParserAbort`` once every earlier request has been answered,
-       ``walk_idle_i`` is high and ``eng_init_i`` low, answered ``RspOk``
+       ``walk_idle_i`` is high, ``init_wait_i`` is low and no block of the
+       job has failed its record check, answered ``RspOk``
      - the same
 
 An engine request of the port itself is issued only when no residual block
@@ -222,6 +228,33 @@ answers every other owed response, but a waiting block keeps its place until
 its check, because its records are written all the same. A drain answers
 waiting blocks at once.
 
+Unit requests
+-------------
+
+The port answers a unit request without the engine, but its response must
+still follow the outcome of every request ahead of it, and an initialization
+error of the engine is charged to it when it is the next request. The port
+therefore takes a unit only while ``init_wait_i`` is low and writes its entry
+as held. A held entry is completed ``RspAborted`` as soon as an entry ahead
+of it has been completed ``RspAborted``. Otherwise it is completed ``RspOk``
+once every entry ahead of it is complete or held, at the earliest in the
+cycle after it is written. An abort or own error of the port leaves held
+entries to this rule. A unit that waits only for the record check of earlier
+blocks thus keeps its place as those blocks do, and a unit completed in the
+cycle of an abort keeps its ``RspOk``. A drain answers held entries
+``RspAborted`` at once.
+
+A block that fails its record check may leave the reorder buffer before the
+abort that follows reaches the port. From that check to the next job start a
+unit is written as answered ``RspAborted``, and a snapshot, a ``SynAbort``,
+a rejected request and a begin inside the job wait in the input queue.
+
+``init_wait_i`` (``init_wait_o`` of ``slp_arith_dec``) is high from the
+cycle after ``job_start_i``, and from the cycle after the engine takes a raw
+request with ``raw_reinit``, until the cycle after the new offset has passed
+its range check. After an initialization that fails it stays high until the
+abort. The encoder's port ties it low.
+
 Snapshots
 ---------
 
@@ -256,8 +289,8 @@ Errors and abort
 
 When ``abort_i`` rises while a job runs or ends, or the port reports an
 error of its own, every owed response of the job except a decoder block
-waiting for its record check is completed as ``RspAborted``, the residual
-queue is emptied and nothing more is issued for
+waiting for its record check and a held unit entry is completed as
+``RspAborted``, the residual queue is emptied and nothing more is issued for
 the job. Every later request up to the next begin is answered
 ``RspAborted``. ``job_end_o`` is high for one cycle once ``abort_i`` has been
 high for at least one cycle and ``eng_idle_i`` is high. ``abort_i`` is ignored
@@ -267,12 +300,14 @@ The port raises its own errors only once no request ahead of the failing
 one is owed:
 
 * ``ErrRequest`` and ``ErrParserAbort`` wait in the input queue until the
-  reorder buffer is empty, ``walk_idle_i`` is high and ``eng_init_i`` is
-  low. The requests before them are thus answered with their own results,
-  the records of their blocks have left the walk, and the error position
-  includes the initial bits of the decoder engine.
+  reorder buffer is empty, ``walk_idle_i`` is high, ``init_wait_i`` is low
+  and no block of the job has failed its record check. The requests before
+  them are thus answered with their own results, the records of their
+  blocks have left the walk, and the error position includes the initial
+  bits of the decoder engine.
 * ``ErrTermValue`` and ``ErrSnapshotInvalid`` wait until no block is open
-  and every own engine request has its result.
+  and every own engine request has its result. A snapshot request with a
+  disabled kind also waits for the rest of the conditions of its copy.
 
 The walks likewise raise an error of a block only once every block ahead of
 it is done. A ``SynAbort`` owes nothing when it ends the job, so it is
@@ -418,6 +453,10 @@ is owed. Expected responses come from the test's own job scripts. The
 engine's window and initialization flags and the job unit's memory wait are
 driven at random, and the stall cause is checked against the priority above
 in every cycle, with ``walk`` and ``syntax`` checked only as the remainder.
+``init_wait_i`` is driven at random as well, high whenever ``eng_init_i``
+is, and no unit may be forwarded while it is high. No response of a job
+other than its begin may be ``RspOk`` after a response of that job was
+``RspAborted``.
 A model of the context store takes each offered copy after a random delay and
 stays busy for 1 to 40 cycles. The test checks the kind of every copy, that
 nothing is carried out from an offer to the end of its copy, that no engine

@@ -518,12 +518,13 @@ the walks raise an error of a request only once every request ahead of it
 has been carried out, so the abort that follows cuts no earlier request (the
 H.265 encoder walk, which reads records ahead, holds its error until the
 blocks ahead of the failing one are done). A unit request needs no engine,
-so the port answers it only once every request ahead of it has been
-answered, ``RspAborted`` if one of them was. It takes a unit only while
-``init_wait`` of ``slp_arith_dec`` is low, because an initialization error
-is charged to the next request. ``slp_err`` keeps the first error
-of the running job with ``byte_pos_i`` and the block count, and ``slp_job``
-writes them into the completion record. The bin
+so the port holds it in the reorder buffer until every entry ahead of it is
+complete or held, and completes it ``RspAborted`` if one of those entries
+was completed ``RspAborted``. It takes a unit only while ``init_wait`` of
+``slp_arith_dec`` is low, because an initialization error is charged to the
+next request. ``slp_err`` keeps the first error of the running job with
+``byte_pos_i`` and the block count, and ``slp_job`` writes them into the
+completion record. The bin
 counters of the engine, the block counter of the port and the byte counter
 of the window clear at ``job_start_i`` and are read by ``slp_job`` when the
 job ends.

@@ -159,9 +159,16 @@ position covers the whole slice data.
 cycle after a raw request with ``raw_reinit`` is accepted, until the cycle
 after the new offset has passed the range check. After an initialization
 that fails, by running out of bits or with an offset of 510 or 511, it stays
-high until ``abort_i``. The port takes no request that it answers without the
-engine while it is high, because such an error is charged to the next
-request.
+high until ``abort_i`` (it is still high in the cycle of ``abort_i``). The
+port takes no request that it answers without the engine while it is high,
+because such an error is charged to the next request.
+
+With the standard's range and transition tables, a decision and its
+renormalization keep the range within 256 to 510 and the offset below it.
+``ErrArithRange`` is therefore raised only in the cycle after an
+initialization or a re-initialization, while ``init_wait_o`` is high, and
+never after a request whose result has been delivered. The assertion
+``range_error_at_init`` checks this.
 
 ``err_o`` pulses once. The engine then delivers no results and holds
 ``req_ready_o`` low until ``abort_i``. While ``abort_i`` is high the engine
@@ -351,9 +358,9 @@ that refills one or two bits at a time runs empty under waiting groups. Every
 refusal of a request must be explained by ``stall_window_o``,
 ``stall_init_o``, an abort or a range error in the next cycle, or the run
 fails with a hazard stall. ``init_wait_o`` must be high whenever
-``stall_init_o`` is, low with every result that does not end a
-re-initialization, and high from the error of a failed initialization until
-the abort.
+``stall_init_o`` is, low with the result of every request that no
+re-initialization follows, and high from the error of a failed
+initialization until the abort.
 
 The encoder bench compares every packed bit and every context write with the
 behavioral encoder under packer backpressure, including outstanding runs of

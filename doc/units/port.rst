@@ -235,14 +235,21 @@ The port answers a unit request without the engine, but its response must
 still follow the outcome of every request ahead of it, and an initialization
 error of the engine is charged to it when it is the next request. The port
 therefore takes a unit only while ``init_wait_i`` is low and writes its entry
-as held. A held entry is completed ``RspAborted`` as soon as an entry ahead
-of it has been completed ``RspAborted``. Otherwise it is completed ``RspOk``
-once every entry ahead of it is complete or held, at the earliest in the
-cycle after it is written. An abort or own error of the port leaves held
-entries to this rule. A unit that waits only for the record check of earlier
-blocks thus keeps its place as those blocks do, and a unit completed in the
-cycle of an abort keeps its ``RspOk``. A drain answers held entries
-``RspAborted`` at once.
+as held when the unit leaves the input queue: at once in an H.265 job, and
+when the walk takes it in an H.264 job. A held entry is completed
+``RspAborted`` as soon as an entry ahead of it has been completed
+``RspAborted``. Otherwise it is completed ``RspOk`` once every entry ahead of
+it is complete or held, at the earliest in the cycle after it is written. An
+abort or own error of the port leaves held entries to this rule. A unit that
+waits only for the record check of earlier blocks thus keeps its place as
+those blocks do, and a unit completed in the cycle of an abort keeps its
+``RspOk``. A drain answers held entries ``RspAborted`` at once.
+
+A unit taken in a cycle of ``abort_i`` or of an own error of the port, or
+later in the failed job, is written as answered ``RspAborted`` and is never
+held. A ``TermMustEnd`` result of 0, and a segment end whose saved set is
+disabled, fail the job in the cycle of the result, and the issue stage waits
+for that result, so a unit behind them is never held either.
 
 A block that fails its record check may leave the reorder buffer before the
 abort that follows reaches the port. From that check to the next job start a
@@ -253,7 +260,18 @@ a rejected request and a begin inside the job wait in the input queue.
 cycle after ``job_start_i``, and from the cycle after the engine takes a raw
 request with ``raw_reinit``, until the cycle after the new offset has passed
 its range check. After an initialization that fails it stays high until the
-abort. The encoder's port ties it low.
+abort, and it is still high in the first cycle of ``abort_i``. The encoder's
+port ties it low. The port takes no request in the cycle of ``job_start_i``,
+and it takes the request after an own engine request only once the engine
+has taken the last group of that request. The request after a begin or after
+a ``SynRaw`` with ``reinit`` therefore always finds ``init_wait_i`` high
+until the initialization has passed.
+
+Outside an initialization the engine raises no error that is charged to a
+request whose result it has delivered (see the arithmetic engine's decoder
+errors), so a held unit behind a completed engine request needs no further
+check. The wait delays the first unit of an H.264 job, and of a macroblock
+after I_PCM samples, by the few cycles of the initialization.
 
 Snapshots
 ---------
@@ -453,9 +471,10 @@ is owed. Expected responses come from the test's own job scripts. The
 engine's window and initialization flags and the job unit's memory wait are
 driven at random, and the stall cause is checked against the priority above
 in every cycle, with ``walk`` and ``syntax`` checked only as the remainder.
-``init_wait_i`` is driven at random as well, high whenever ``eng_init_i``
-is, and no unit may be forwarded while it is high. No response of a job
-other than its begin may be ``RspOk`` after a response of that job was
+``init_wait_i`` rises as the engine's does, after each job start and each
+raw request with ``raw_reinit`` that the engine takes, and falls after a
+random delay. No unit may be forwarded while it is high. No response of a
+job other than its begin may be ``RspOk`` after a response of that job was
 ``RspAborted``.
 A model of the context store takes each offered copy after a random delay and
 stays busy for 1 to 40 cycles. The test checks the kind of every copy, that

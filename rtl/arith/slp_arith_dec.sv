@@ -480,8 +480,24 @@ module slp_arith_dec
   assign idle_o = !group_valid_q && !result_valid_q && !err_q.valid && (used_q == '0) &&
       (mode_q != ModeInit);
 
+  // A bypass group ignores the context, terminate and raw fields, which the port's later bypass
+  // groups take from its next request.
+  slp_bin_req_t req_used;
+
+  always_comb begin
+    req_used = req_i;
+    if (req_i.kind == BinBypass) begin
+      req_used.ctx_a = '0;
+      req_used.term = slp_term_e'(0);
+      req_used.raw_count = '0;
+      req_used.raw_align = 1'b0;
+      req_used.raw_reinit = 1'b0;
+    end
+  end
+
   `SLP_ASSERT(bin_req_hold, req_valid_i && !req_ready_o && !abort_i |=> req_valid_i || abort_i)
-  `SLP_ASSERT(bin_req_stable, req_valid_i && !req_ready_o && !abort_i |=> $stable(req_i) || abort_i)
+  `SLP_ASSERT(bin_req_stable, req_valid_i && !req_ready_o && !abort_i |=> $stable(req_used)
+                              || abort_i)
   `SLP_ASSERT(take_within_window, WindowCountW'(win_take_o) <= win_count_i)
   `SLP_ASSERT(take_bound, win_take_o <= TakeW'(TakeMax))
   `SLP_ASSERT(start_when_idle, job_start_i |-> idle_o)

@@ -28,6 +28,7 @@ module arith_wr_dec_props
   logic [TakeW-1:0] win_take;
   logic stall_window;
   logic stall_init;
+  logic init_wait;
   slp_err_ev_t err;
   logic [31:0] regular_bins;
   logic [31:0] bypass_bins;
@@ -60,6 +61,7 @@ module arith_wr_dec_props
       .win_bitpos_i  (win_bitpos_i),
       .stall_window_o(stall_window),
       .stall_init_o  (stall_init),
+      .init_wait_o   (init_wait),
       .err_o         (err),
       .regular_bins_o(regular_bins),
       .bypass_bins_o (bypass_bins),

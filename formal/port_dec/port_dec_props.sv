@@ -38,7 +38,8 @@ module port_dec_props
     input logic eng_idle_i,
     input logic mem_wait_i,
     input logic eng_window_i,
-    input logic eng_init_i
+    input logic eng_init_i,
+    input logic init_wait_i
 );
 
   // owed responses never exceed the input queue, reorder buffer and response register
@@ -135,6 +136,7 @@ module port_dec_props
       .mem_wait_i          (mem_wait_i),
       .eng_window_i        (eng_window_i),
       .eng_init_i          (eng_init_i),
+      .init_wait_i         (init_wait_i),
       .stall_cause_o       (stall_cause)
   );
 

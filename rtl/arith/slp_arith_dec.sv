@@ -26,6 +26,7 @@ module slp_arith_dec
     input logic [2:0] win_bitpos_i,
     output logic stall_window_o,
     output logic stall_init_o,
+    output logic init_wait_o,
     output slp_err_ev_t err_o,
     output logic [31:0] regular_bins_o,
     output logic [31:0] bypass_bins_o,
@@ -86,6 +87,7 @@ module slp_arith_dec
   logic [15:0] raw_value_q;
 
   // results, errors and counters
+  logic init_wait_q;
   logic result_valid_q;
   slp_bin_res_t result_q;
   slp_err_ev_t err_q;
@@ -103,6 +105,7 @@ module slp_arith_dec
 
   // issue conditions
   logic group_exec;
+  logic reinit_held;
   logic [WindowCountW-1:0] bits_needed;
   logic bits_enough;
   logic range_bad;
@@ -112,6 +115,7 @@ module slp_arith_dec
   logic [2:0] raw_align_bits;
 
   assign group_exec = (group_cond_q == CondAlways) || all_ones_q;
+  assign reinit_held = group_valid_q && group_exec && (group_kind_q == BinRaw) && group_raw_reinit_q;
   assign raw_align_bits = group_raw_align_q ? 3'(-(win_bitpos_i + 3'(used_q))) : 3'd0;
 
   always_comb begin
@@ -428,6 +432,22 @@ module slp_arith_dec
     end
   end
 
+  // An initialization is owed from its start until its offset has passed the range check in
+  // the cycle after. A failed one leaves the engine halted, so the flag holds until the abort.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_wait_q <= 1'b0;
+    end else if (job_start_i) begin
+      init_wait_q <= 1'b1;
+    end else if (abort_i) begin
+      init_wait_q <= 1'b0;
+    end else if (accept && (req_i.kind == BinRaw) && req_i.raw_reinit) begin
+      init_wait_q <= 1'b1;
+    end else if ((mode_q == ModeRun) && !range_bad && !reinit_held) begin
+      init_wait_q <= 1'b0;
+    end
+  end
+
   // group fields and result payload are data
   always_ff @(posedge clk_i) begin
     if (accept) begin
@@ -475,8 +495,8 @@ module slp_arith_dec
   assign bypass_bins_o = bypass_count_q;
   assign term_bins_o = term_count_q;
   assign stall_window_o = group_valid_q && (mode_q == ModeRun) && !range_bad && !bits_enough;
-  assign stall_init_o = (mode_q == ModeInit) ||
-      (group_valid_q && group_exec && (group_kind_q == BinRaw) && group_raw_reinit_q);
+  assign stall_init_o = (mode_q == ModeInit) || reinit_held;
+  assign init_wait_o = init_wait_q;
   assign idle_o = !group_valid_q && !result_valid_q && !err_q.valid && (used_q == '0) &&
       (mode_q != ModeInit);
 
@@ -504,6 +524,8 @@ module slp_arith_dec
   `SLP_ASSERT(load_when_idle, tbl_load_i |-> idle_o)
   `SLP_ASSERT(raw_count_bound, accept && (req_i.kind == BinRaw) |-> req_i.raw_count <= 5'd16)
   `SLP_ASSERT(err_single_pulse, err_o.valid |=> !err_o.valid)
+  `SLP_ASSERT(init_wait_covers_stall, stall_init_o |-> init_wait_o)
+  `SLP_ASSERT(range_error_at_init, err_d.valid && (err_d.code == ErrArithRange) |-> init_wait_q)
   `SLP_ASSERT_KNOWN(res_valid_known, res_valid_o)
   `SLP_ASSERT_KNOWN(req_ready_known, req_ready_o)
 

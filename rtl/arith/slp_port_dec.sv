@@ -61,6 +61,7 @@ module slp_port_dec
     input logic mem_wait_i,
     input logic eng_window_i,
     input logic eng_init_i,
+    input logic init_wait_i,
     output slp_stall_t stall_cause_o
 
 );
@@ -198,6 +199,7 @@ module slp_port_dec
       .mem_wait_i          (mem_wait_i),
       .eng_window_i        (eng_window_i),
       .eng_init_i          (eng_init_i),
+      .init_wait_i         (init_wait_i),
       .stall_cause_o       (stall_cause_o),
       .in_req_o            (in_req),
       .running_o           (running),

@@ -153,6 +153,7 @@ module slp_port_enc
       .mem_wait_i          (mem_wait_i),
       .eng_window_i        (eng_window_i),
       .eng_init_i          (1'b0),
+      .init_wait_i         (1'b0),
       .stall_cause_o       (stall_cause_o),
       .in_req_o            (in_req),
       .running_o           (unused_running),

@@ -63,6 +63,7 @@ module slp_port_front
     input logic mem_wait_i,
     input logic eng_window_i,
     input logic eng_init_i,
+    input logic init_wait_i,
     output slp_stall_t stall_cause_o,
     output slp_syn_req_t in_req_o,
     output logic running_o,
@@ -115,6 +116,7 @@ module slp_port_front
   typedef struct packed {
     slp_syn_op_e op;
     logic done;
+    logic held;
     slp_rsp_status_e status;
     logic [15:0] value;
   } rob_push_t;
@@ -206,6 +208,7 @@ module slp_port_front
   rob_push_t rob_push_entry;
   logic rob_free;
   logic rob_empty;
+  logic check_failed;
   logic [RobW-1:0] rob_wr_idx;
   logic job_finish;
 
@@ -235,11 +238,12 @@ module slp_port_front
 
   assign is_hevc = (job_cfg_i.standard == StdHevc);
   assign running = (state_q == JobRunning);
-  assign ordered = rob_empty && walk_idle_i && !eng_init_i;
+  assign ordered = rob_empty && walk_idle_i && !init_wait_i && !check_failed;
 
   // Abort, own error or drain ends every owed response of the job, except that a decoder
-  // block waiting for its header check keeps its own outcome unless the drain ends it. A
-  // SynAbort is taken only when nothing is owed and must keep its RspOk, so it does not kill.
+  // block waiting for its header check and a held unit keep their own outcome unless the drain
+  // ends them. A SynAbort is taken only when nothing is owed and must keep its RspOk, so it
+  // does not kill.
   assign kill = drain_i ||
       (abort_i && (state_q == JobRunning || state_q == JobEnding ||
                    (state_q == JobFailed && !abort_seen_q))) ||
@@ -380,18 +384,20 @@ module slp_port_front
               bins_left_d = bin_total - 5'd4;
             end
           end else if (in_req.op == SynUnit) begin
+            // held in the reorder buffer until the entries ahead of it are complete
+            rob_push_entry.done   = 1'b0;
+            rob_push_entry.held   = 1'b1;
+            rob_push_entry.status = RspOk;
             if (is_hevc) begin
-              if (rob_free) begin
-                in_pop = 1'b1;
+              if (rob_free && !init_wait_i) begin
+                in_pop   = 1'b1;
                 rob_push = 1'b1;
-                rob_push_entry.status = RspOk;
               end
             end else begin
-              unit_valid_o = rob_free && !resid_valid;
+              unit_valid_o = rob_free && !resid_valid && !init_wait_i;
               if (unit_valid_o && unit_ready_i) begin
-                in_pop = 1'b1;
+                in_pop   = 1'b1;
                 rob_push = 1'b1;
-                rob_push_entry.status = RspOk;
               end
             end
           end else if (in_req.op == SynResidual) begin
@@ -405,7 +411,7 @@ module slp_port_front
             end
           end else begin
             // snapshot, after every earlier bin; answered once the copy is complete
-            if (rob_free && resid_open_q == '0 && settled_i) begin
+            if (rob_free && resid_open_q == '0 && settled_i && !init_wait_i && !check_failed) begin
               in_pop   = 1'b1;
               rob_push = 1'b1;
               if (job_cfg_i.save_en[in_req.snap]) begin
@@ -456,6 +462,7 @@ module slp_port_front
       .push_i          (rob_push),
       .push_op_i       (rob_push_entry.op),
       .push_done_i     (rob_push_entry.done),
+      .push_held_i     (rob_push_entry.held),
       .push_status_i   (rob_push_entry.status),
       .push_value_i    (rob_push_entry.value),
       .free_o          (rob_free),
@@ -477,6 +484,7 @@ module slp_port_front
       .check_valid_i   (rec_hdr_done_i),
       .check_fits_i    (rec_hdr_fits_i),
       .check_open_o    (rec_open_o),
+      .check_failed_o  (check_failed),
       .end_i           (job_finish),
       .end_idx_i       (end_idx_q),
       .syn_rsp_valid_o (syn_rsp_valid_o),
@@ -693,6 +701,8 @@ module slp_port_front
   `SLP_ASSERT(unit_stable, unit_valid_o && !unit_ready_i |=> $stable(unit_o) || !unit_valid_o)
   `SLP_ASSERT(own_walk_exclusive, !(own_issue && (resid_open_q != '0)))
   `SLP_ASSERT(start_after_begin, job_start_i && !drain_i |-> state_q == JobStarting)
+  `SLP_ASSERT(no_take_at_start, job_start_i && !drain_i |-> !in_pop)
+  `SLP_ASSERT(held_in_running_job, rob_push && rob_push_entry.held |-> running)
   `SLP_ASSERT(no_request_in_drain, drain_i |-> !syn_req_ready_o)
   `SLP_ASSERT(resid_count_bounded, resid_open_q >= (ResidDepth + 1)'(resid_count))
   `SLP_ASSERT(snap_hold, snap_valid_o && !snap_ready_i |=> snap_valid_o || abort_i || drain_i)

@@ -13,6 +13,7 @@ module slp_port_rob
     input logic push_i,
     input slp_syn_op_e push_op_i,
     input logic push_done_i,
+    input logic push_held_i,
     input slp_rsp_status_e push_status_i,
     input logic [15:0] push_value_i,
     output logic free_o,
@@ -34,6 +35,7 @@ module slp_port_rob
     input logic check_valid_i,
     input logic check_fits_i,
     output logic check_open_o,
+    output logic check_failed_o,
     input logic end_i,
     input logic [RobW-1:0] end_idx_i,
     output logic syn_rsp_valid_o,
@@ -54,6 +56,8 @@ module slp_port_rob
     logic cbf;
     logic [SbCountW-1:0] sb_count;
     logic checking;
+    logic held;
+    logic prior;
   } rob_entry_t;
 
   logic unused_done_idx_ready;
@@ -80,6 +84,13 @@ module slp_port_rob
   logic check_pop;
   logic check_idx_valid;
   logic [RobW-1:0] check_idx;
+  logic check_failed_q;
+
+  // entries answered by the port, held until the entries ahead of them are complete
+  logic [RobW-1:0] age[RobDepth];
+  logic [RobDepth-1:0] owed_ahead;
+  logic [RobDepth-1:0] aborted_ahead;
+  logic held_any;
 
   // the oldest residual block still owed
   slp_fifo #(
@@ -125,10 +136,58 @@ module slp_port_rob
       .count_o     (unused_check_idx_count)
   );
 
+  // what lies ahead of each entry
+  always_comb begin
+    for (int i = 0; i < RobDepth; i++) begin
+      age[i] = RobW'(i) - rob_rd_q;
+    end
+    for (int i = 0; i < RobDepth; i++) begin
+      owed_ahead[i] = 1'b0;
+      aborted_ahead[i] = 1'b0;
+      for (int j = 0; j < RobDepth; j++) begin
+        if (age[j] < age[i]) begin
+          owed_ahead[i] = owed_ahead[i] || (!rob_q[j].done && !rob_q[j].held);
+          aborted_ahead[i] = aborted_ahead[i] ||
+              (rob_q[j].done && !rob_q[j].prior && rob_q[j].status == RspAborted);
+        end
+      end
+    end
+  end
+
+  // A failed check answers its block before the abort that it causes reaches the port, so the
+  // port writes later held entries as aborted until the next job.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_failed_q <= 1'b0;
+    end else if (job_start_i) begin
+      check_failed_q <= 1'b0;
+    end else if (check_pop && !check_fits_i) begin
+      check_failed_q <= 1'b1;
+    end
+  end
+
   // entry update
   always_comb begin
     for (int i = 0; i < RobDepth; i++) begin
       rob_d[i] = rob_q[i];
+    end
+
+    // responses still owed to earlier jobs do not cut the new one
+    if (job_start_i) begin
+      for (int i = 0; i < RobDepth; i++) begin
+        rob_d[i].prior = 1'b1;
+      end
+    end
+
+    // held entries, once nothing ahead is owed or as soon as an entry ahead was aborted
+    for (int i = 0; i < RobDepth; i++) begin
+      if (rob_q[i].held && (!owed_ahead[i] || aborted_ahead[i])) begin
+        rob_d[i].held = 1'b0;
+        rob_d[i].done = 1'b1;
+        if (aborted_ahead[i]) begin
+          rob_d[i].status = RspAborted;
+        end
+      end
     end
 
     // results completed by the variant
@@ -168,10 +227,11 @@ module slp_port_rob
 
     if (kill_i) begin
       for (int i = 0; i < RobDepth; i++) begin
-        if (!rob_q[i].done && (!rob_q[i].checking || drain_i)) begin
+        if (!rob_q[i].done && ((!rob_q[i].checking && !rob_q[i].held) || drain_i)) begin
           rob_d[i].done = 1'b1;
           rob_d[i].status = RspAborted;
           rob_d[i].checking = 1'b0;
+          rob_d[i].held = 1'b0;
         end
       end
     end
@@ -184,11 +244,14 @@ module slp_port_rob
           value: push_value_i,
           cbf: 1'b0,
           sb_count: '0,
-          checking: 1'b0
+          checking: 1'b0,
+          held: push_held_i,
+          prior: 1'b0
       };
-      if (kill_i) begin
+      if (kill_i || (push_held_i && check_failed_q)) begin
         rob_d[rob_wr_q].done   = 1'b1;
         rob_d[rob_wr_q].status = RspAborted;
+        rob_d[rob_wr_q].held   = 1'b0;
       end
     end
   end
@@ -261,9 +324,38 @@ module slp_port_rob
   assign update_op_o = rob_q[update_idx_i].op;
   assign update_value_o = rob_q[update_idx_i].value;
   assign check_open_o = check_idx_valid;
+  assign check_failed_o = check_failed_q;
+
+  always_comb begin
+    held_any = 1'b0;
+    for (int i = 0; i < RobDepth; i++) begin
+      held_any = held_any || rob_q[i].held;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // an aborted response since the last begin response
+  logic rsp_cut_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_cut_q <= 1'b0;
+    end else if (syn_rsp_valid_o && syn_rsp_ready_i) begin
+      if (syn_rsp_o.op == SynBegin) begin
+        rsp_cut_q <= (syn_rsp_o.status == RspAborted);
+      end else if (syn_rsp_o.status == RspAborted) begin
+        rsp_cut_q <= 1'b1;
+      end
+    end
+  end
+`endif
 
   // checks
   `SLP_ASSERT_HANDSHAKE(syn_rsp, syn_rsp_valid_o, syn_rsp_ready_i, syn_rsp_o)
+  `SLP_ASSERT(no_held_at_start, job_start_i |-> !held_any)
+  `SLP_ASSERT(
+      no_ok_after_abort,
+      syn_rsp_valid_o && rsp_cut_q && syn_rsp_o.op != SynBegin |-> syn_rsp_o.status != RspOk)
   `SLP_ASSERT(drain_new_rsp_aborted, drain_i && syn_rsp_valid_o && !$past(rsp_held)
                                      |-> syn_rsp_o.status == RspAborted)
   `SLP_ASSERT(rob_in_range, rob_count_q <= RobCountW'(RobDepth))

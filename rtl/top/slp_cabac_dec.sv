@@ -154,6 +154,7 @@ module slp_cabac_dec
   logic hevc_bin_req_ready;
   logic stall_window;
   logic stall_init;
+  logic init_wait;
 
   // line buffer
   slp_nbr_req_t nbr_req;
@@ -323,6 +324,7 @@ module slp_cabac_dec
       .mem_wait_i          (wait_mem),
       .eng_window_i        (stall_window),
       .eng_init_i          (stall_init),
+      .init_wait_i         (init_wait),
       .stall_cause_o       (stall_cause)
   );
 
@@ -352,6 +354,7 @@ module slp_cabac_dec
       .win_bitpos_i  (win_bitpos),
       .stall_window_o(stall_window),
       .stall_init_o  (stall_init),
+      .init_wait_o   (init_wait),
       .err_o         (err_ev[ErrSrcArith]),
       .regular_bins_o(stats.regular_bins),
       .bypass_bins_o (stats.bypass_bins),

@@ -42,6 +42,7 @@ module tb_arith_dec
   logic [2:0] win_bitpos;
   logic stall_window;
   logic stall_init;
+  logic init_wait;
   slp_err_ev_t err;
   logic [31:0] regular_bins;
   logic [31:0] bypass_bins;
@@ -80,6 +81,7 @@ module tb_arith_dec
       .win_bitpos_i  (win_bitpos),
       .stall_window_o(stall_window),
       .stall_init_o  (stall_init),
+      .init_wait_o   (init_wait),
       .err_o         (err),
       .regular_bins_o(regular_bins),
       .bypass_bins_o (bypass_bins),
@@ -549,6 +551,44 @@ module tb_arith_dec
     end
   end
 
+  // The initialization wait covers the engine's own initialization stall, is low with the result
+  // of a request that no re-initialization follows, and holds from a failed one to the abort.
+  bit init_fail_case;
+  int unsigned reinit_count;
+  int unsigned accept_marks[$];
+  bit abort_seen_q;
+
+  always @(posedge clk_i) begin
+    if (rst_n) begin
+      if (stall_init && !init_wait) fail("initialization stall without the initialization wait");
+      if (res_valid && accept_marks.size() != 0) begin
+        if (accept_marks[0] == reinit_count && init_wait) begin
+          fail("result while an initialization is owed");
+        end
+        void'(accept_marks.pop_front());
+      end
+      if (job_start || abort) begin
+        accept_marks.delete();
+      end else if (req_valid && req_ready) begin
+        // a re-initializing request is marked so that its own result is not checked
+        if (req.kind == BinRaw && req.raw_reinit) begin
+          reinit_count++;
+          accept_marks.push_back(reinit_count - 1);
+        end else begin
+          accept_marks.push_back(reinit_count);
+        end
+      end
+      if (err.valid && (err.code == ErrArithRange || init_fail_case) && !init_wait) begin
+        fail($sformatf("%s of an initialization without the initialization wait", err.code.name()));
+      end
+      if (abort && !abort_seen_q && err_seen && (err_code == ErrArithRange || init_fail_case) &&
+          !init_wait && !job_start) begin
+        fail("initialization wait dropped before the abort");
+      end
+    end
+    abort_seen_q <= abort;
+  end
+
   // abort follows an error, or a test's request, from the next cycle until the next job start
   always @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) abort <= 1'b0;
@@ -780,6 +820,7 @@ module tb_arith_dec
     local_rst = 1'b0;
     force_abort = 1'b0;
     stop_drive = 1'b0;
+    init_fail_case = 1'b0;
     set_window(14, 40, 10);
     @(posedge rst_ni);
     repeat (3) @(negedge clk_i);
@@ -820,7 +861,9 @@ module tb_arith_dec
       run_case($sformatf("cut %0d", t), 10, $urandom_range(stream.size() - 1, 1), 1'b0);
     end
     gen_case(10, 3, 1);
+    init_fail_case = 1'b1;
     run_case("cut before init", 0, 5, 1'b0);
+    init_fail_case = 1'b0;
 
     // initial offset of 510 and 511
     for (int t = 0; t < 2; t++) begin

@@ -137,6 +137,7 @@ module port_env
   logic mem_wait;
   logic eng_window;
   logic eng_init;
+  logic init_wait;
   slp_stall_t stall_cause;
 
   if (Encoder) begin : g_enc
@@ -260,6 +261,7 @@ module port_env
         .mem_wait_i          (mem_wait),
         .eng_window_i        (eng_window),
         .eng_init_i          (eng_init),
+        .init_wait_i         (init_wait),
         .stall_cause_o       (stall_cause)
     );
     assign enc_req = '0;
@@ -286,6 +288,7 @@ module port_env
   int port_err_seen[NumJobs];
   slp_err_e port_err_code[NumJobs];
   bit failed_job[NumJobs];
+  bit rsp_cut[NumJobs];
   int host_abort_at[NumJobs];
   int head_job;
   bit running;
@@ -744,6 +747,15 @@ module port_env
                  "response op %s, expected %s (job %0d)", syn_rsp.op.name(), exp.op.name(), exp.job
                  ));
           end
+          // after an aborted response of a job only its begin may be answered otherwise
+          if (syn_rsp.op == SynBegin) begin
+            rsp_cut[exp.job] = (syn_rsp.status == RspAborted);
+          end else if (rsp_cut[exp.job] && syn_rsp.status == RspOk) begin
+            fail($sformatf(
+                 "%s of job %0d answered RspOk after an aborted response", exp.op.name(), exp.job));
+          end else if (syn_rsp.status == RspAborted) begin
+            rsp_cut[exp.job] = 1'b1;
+          end
           if (syn_rsp.status == RspAborted) begin
             aborted_responses++;
             if (!exp.must_abort && !exp.may_abort && !drain_phase) begin
@@ -819,10 +831,19 @@ module port_env
       mem_wait   <= 1'b0;
       eng_window <= 1'b0;
       eng_init   <= 1'b0;
+      init_wait  <= 1'b0;
     end else begin
       mem_wait   <= ($urandom_range(0, 7) == 0);
       eng_window <= ($urandom_range(0, 9) == 0);
       eng_init   <= !Encoder && ($urandom_range(0, 11) == 0);
+      // as the engine: an initialization is owed after a job start and a re-initializing raw
+      // request, for a random time
+      if (!Encoder && (job_start || (bin_req_valid && bin_req_ready && !abort &&
+                                     bin_req.kind == BinRaw && bin_req.raw_reinit))) begin
+        init_wait <= 1'b1;
+      end else if ($urandom_range(0, 3) == 0) begin
+        init_wait <= 1'b0;
+      end
     end
   end
 
@@ -1191,6 +1212,7 @@ module port_env
       result_in = bin_res_valid && walk_out > 0;
       if (result_in && !res_walk) fail("walk counted a result of the port");
 
+      if (unit_valid && init_wait) fail("unit offered while the engine owes an initialization");
       if (unit_valid && unit_ready) begin
         if (walk_busy) fail("unit taken inside a block");
         if (walk_exp_q.size() == 0 || !walk_exp_q[0].is_unit || walk_exp_q[0].unit != unit) begin

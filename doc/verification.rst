@@ -651,6 +651,39 @@ rule.
      - both
      - random clean jobs of both standards with only the per-block term,
        in lockstep and streamed, none of which may time out
+   * - ``unit_init_cut``
+     - dec
+     - the one-byte H.264 slice 0x40 with begin, a regular bin, a ``SynUnit``,
+       a regular bin and an end of slice, streamed at latencies 1 to 12 and in
+       lockstep, then with a snapshot or a ``SynAbort`` in place of the unit
+       and in H.265; the begin is answered ``RspOk`` and every later request
+       ``RspAborted``
+   * - ``unit_init_offset``
+     - dec
+     - initial offsets of 510 and 511 in both standards with a ``SynUnit``, a
+       snapshot or a ``SynAbort`` first or second after the begin, streamed
+       and in lockstep; the request after the begin is charged, and counts as
+       a block when it is a residual request
+   * - ``unit_raw_reinit``
+     - dec
+     - I_PCM macroblocks (and H.265 pcm_flag paths) whose re-initialization
+       finds 510 or 511, followed by a ``SynUnit``, a snapshot or a
+       ``SynAbort``; the ``SynRaw`` is answered ``RspOk`` with its bits and
+       every later request ``RspAborted``
+   * - ``unit_record_cut``
+     - enc
+     - H.264 and H.265 blocks whose record fails (stream too short, empty
+       sub-block, wrong header field) right before a ``SynUnit``, a snapshot,
+       a ``SynAbort`` or a terminate with ``save_end``
+   * - ``unit_cut_random``
+     - both
+     - random jobs of both standards with an initialization error, an
+       underrun, a level error, a record overflow or record error, a
+       must-end terminate of 0, a bad request, a ``SynAbort`` or the end of
+       the job right before a ``SynUnit``, a snapshot, a ``SynAbort`` or a
+       terminate with ``save_end``, streamed and in lockstep at six
+       latencies; every response, the code and flags, word 6, word 1 of the
+       decoder, word 3 and the records and sets against the model
 
 Stress tests
 ~~~~~~~~~~~~

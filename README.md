@@ -315,9 +315,12 @@ its interface specification allows.
   sends either case.
 - The reference model answers the begin of a job whose initial offset is
   510 or 511 `RspAborted`, where the interface specification answers it
-  `RspOk`, and gives an encoder overflow's position as the capacity rather
-  than the capacity plus one. The tests that meet these cases expect the
-  specification's values.
+  `RspOk`, and does the same with a `SynRaw` whose re-initialization finds
+  510 or 511, which the specification answers `RspOk` with its bits. It
+  then leaves out of word 6 a residual request charged with that error,
+  which the specification counts. It also gives an encoder overflow's
+  position as the capacity rather than the capacity plus one. The tests
+  that meet these cases expect the specification's values.
 - `make gate-sim` leaves out the testbench's probes into the RTL hierarchy,
   so the context bank checks and stall counts of the RTL runs are not made on
   a netlist.

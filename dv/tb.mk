@@ -38,6 +38,7 @@ TB_FILES := \
 	dv/tests/slp_test_repair_err.sv \
 	dv/tests/slp_test_repair_walk.sv \
 	dv/tests/slp_test_repair_range.sv \
+	dv/tests/slp_test_repair_unit.sv \
 	dv/tb/tb_top.sv
 TB_INCS := +incdir+rtl/include +incdir+dv/model +incdir+dv/tb
 TB_C := dv/tb/slp_regs_dpi.c
@@ -95,6 +96,12 @@ TB_TESTS_dec += walk_done_cut
 TB_TESTS_dec += walk_done_sweep
 TB_TESTS_dec += range_order_cut
 TB_TESTS_dec += range_order_random
+TB_TESTS_dec += unit_init_cut
+TB_TESTS_dec += unit_init_offset
+TB_TESTS_dec += unit_raw_reinit
+TB_TESTS_dec += unit_cut_random
+TB_TESTS_enc += unit_record_cut
+TB_TESTS_enc += unit_cut_random
 
 # the regular list runs a tenth of the corruption campaign; make corrupt runs all of it
 TB_ARGS_corrupt ?= +JOBS=100

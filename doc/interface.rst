@@ -610,9 +610,9 @@ first unit request) ends the job with ``ErrRequest``. In the encoder a
 ``TermMustEnd`` request with value 0 is ``ErrTermValue`` and nothing is
 coded. An initial offset of 510 or 511, found at a job's start or at the
 re-initialization of a ``SynRaw``, is charged to the next request. That
-request is answered ``RspAborted`` and, if it is a residual request, counts
-as a block in word 6, while the begin or the ``SynRaw`` itself is answered
-``RspOk`` (the ``SynRaw`` with its bits). ``RspEnded`` is sent after the
+request is answered ``RspAborted`` and is not counted in word 6, even if it
+is a residual request, because the error belongs to no block. The begin or
+the ``SynRaw`` itself is answered ``RspOk`` (the ``SynRaw`` with its bits). ``RspEnded`` is sent after the
 trailing check (decoder) or after the last byte beat has been handed to the
 write stream (encoder). Records left
 unread in the encoder's input stream when the job ends are discarded without

@@ -701,8 +701,8 @@ rule.
      - dec
      - initial offsets of 510 and 511 in both standards with a ``SynUnit``, a
        snapshot or a ``SynAbort`` first or second after the begin, streamed
-       and in lockstep; the request after the begin is charged, and counts as
-       a block when it is a residual request
+       and in lockstep; the request after the begin is charged, and word 6
+       does not count it when it is a residual request
    * - ``unit_raw_reinit``
      - dec
      - I_PCM macroblocks (and H.265 pcm_flag paths) whose re-initialization

@@ -164,7 +164,10 @@ after the new offset has passed the range check. After an initialization
 that fails, by running out of bits or with an offset of 510 or 511, it stays
 high until ``abort_i`` (it is still high in the cycle of ``abort_i``). The
 port takes no request that it answers without the engine while it is high,
-because such an error is charged to the next request.
+because such an error is charged to the next request. ``init_fail_o`` is high
+while the engine holds after a failed initialization, so that the port can
+tell that abort from others and leave the charged request out of its block
+count.
 
 With the standard's range and transition tables, a decision and its
 renormalization keep the range within 256 to 510 and the offset below it.
@@ -363,7 +366,8 @@ refusal of a request must be explained by ``stall_window_o``,
 fails with a hazard stall. ``init_wait_o`` must be high whenever
 ``stall_init_o`` is, low with the result of every request that no
 re-initialization follows, and high from the error of a failed
-initialization until the abort.
+initialization until the abort, and ``init_fail_o`` must be high at an abort
+exactly when an initialization failed.
 
 The encoder bench compares every packed bit and every context write with the
 behavioral encoder under packer backpressure, including outstanding runs of

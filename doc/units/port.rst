@@ -376,7 +376,8 @@ Outputs for the job unit
        with ``ErrRequest``, and one taken by the walk and not done when
        ``abort_i`` rises, if the walk held the engine in the cycle before
        (a decoder walk gets the engine only after the results of earlier
-       own requests); saturates at 65535 and is cleared by ``job_start_i``
+       own requests) and ``init_fail_i`` is low; saturates at 65535 and is
+       cleared by ``job_start_i``
    * - ``block_o``
      - one-cycle pulse for every residual request of the job, in the cycle
        after the request enters the residual queue (the first cycle in which

@@ -240,8 +240,8 @@ module slp_test_repair_unit;
   endfunction
 
   // The answers of the interface specification (Syntax port): an initialization
-  // failure is charged to the next request, which counts as a block when it is one,
-  // while the begin or the SynRaw is answered RspOk, the SynRaw with its bits.
+  // failure is charged to the next request, which word 6 does not count, while the
+  // begin or the SynRaw is answered RspOk, the SynRaw with its bits.
   function automatic void spec_answers(unit_case c);
     slp_result res;
     slp_job script;
@@ -256,7 +256,6 @@ module slp_test_repair_unit;
     if (!init_failure(script.items[at].req, res.err)) return;
     c.rsp[at].status = RspOk;
     c.charged = at + 1;
-    if (at + 1 < script.items.size() && script.items[at+1].req.op == SynResidual) c.blocks++;
   endfunction
 
   function automatic unit_case new_case(string name, slp_tb_job job, bit lockstep);

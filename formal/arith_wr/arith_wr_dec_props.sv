@@ -29,6 +29,7 @@ module arith_wr_dec_props
   logic stall_window;
   logic stall_init;
   logic init_wait;
+  logic init_fail;
   slp_err_ev_t err;
   logic [31:0] regular_bins;
   logic [31:0] bypass_bins;
@@ -62,6 +63,7 @@ module arith_wr_dec_props
       .stall_window_o(stall_window),
       .stall_init_o  (stall_init),
       .init_wait_o   (init_wait),
+      .init_fail_o   (init_fail),
       .err_o         (err),
       .regular_bins_o(regular_bins),
       .bypass_bins_o (bypass_bins),

@@ -39,7 +39,8 @@ module port_dec_props
     input logic mem_wait_i,
     input logic eng_window_i,
     input logic eng_init_i,
-    input logic init_wait_i
+    input logic init_wait_i,
+    input logic init_fail_i
 );
 
   // owed responses never exceed the input queue, reorder buffer and response register
@@ -137,6 +138,7 @@ module port_dec_props
       .eng_window_i        (eng_window_i),
       .eng_init_i          (eng_init_i),
       .init_wait_i         (init_wait_i),
+      .init_fail_i         (init_fail_i),
       .stall_cause_o       (stall_cause)
   );
 

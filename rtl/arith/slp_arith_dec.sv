@@ -27,6 +27,7 @@ module slp_arith_dec
     output logic stall_window_o,
     output logic stall_init_o,
     output logic init_wait_o,
+    output logic init_fail_o,
     output slp_err_ev_t err_o,
     output logic [31:0] regular_bins_o,
     output logic [31:0] bypass_bins_o,
@@ -497,6 +498,7 @@ module slp_arith_dec
   assign stall_window_o = group_valid_q && (mode_q == ModeRun) && !range_bad && !bits_enough;
   assign stall_init_o = (mode_q == ModeInit) || reinit_held;
   assign init_wait_o = init_wait_q;
+  assign init_fail_o = init_wait_q && (mode_q == ModeHalt);
   assign idle_o = !group_valid_q && !result_valid_q && !err_q.valid && (used_q == '0) &&
       (mode_q != ModeInit);
 

@@ -62,6 +62,7 @@ module slp_port_dec
     input logic eng_window_i,
     input logic eng_init_i,
     input logic init_wait_i,
+    input logic init_fail_i,
     output slp_stall_t stall_cause_o
 
 );
@@ -200,6 +201,7 @@ module slp_port_dec
       .eng_window_i        (eng_window_i),
       .eng_init_i          (eng_init_i),
       .init_wait_i         (init_wait_i),
+      .init_fail_i         (init_fail_i),
       .stall_cause_o       (stall_cause_o),
       .in_req_o            (in_req),
       .running_o           (running),

@@ -154,6 +154,7 @@ module slp_port_enc
       .eng_window_i        (eng_window_i),
       .eng_init_i          (1'b0),
       .init_wait_i         (1'b0),
+      .init_fail_i         (1'b0),
       .stall_cause_o       (stall_cause_o),
       .in_req_o            (in_req),
       .running_o           (unused_running),

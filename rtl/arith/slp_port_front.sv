@@ -64,6 +64,7 @@ module slp_port_front
     input logic eng_window_i,
     input logic eng_init_i,
     input logic init_wait_i,
+    input logic init_fail_i,
     output slp_stall_t stall_cause_o,
     output slp_syn_req_t in_req_o,
     output logic running_o,
@@ -546,10 +547,11 @@ module slp_port_front
   // Word 6 counts the blocks carried out: those done, one rejected, and the block held by the
   // walk when an abort ends the job. A decoder walk gets the engine only once the results of
   // earlier own requests are in, so the walk_ok of the cycle before the abort tells a failing
-  // own request from a failing block.
+  // own request from a failing block. A failed initialization is no block's error, even when
+  // the walk already holds the block it is charged to.
   assign block_done = walk_done && resid_open_q != '0 && running;
   assign walk_held = resid_open_q - (ResidDepth + 1)'(resid_count);
-  assign block_failed = abort_i && !drain_i && walk_ok_q &&
+  assign block_failed = abort_i && !drain_i && walk_ok_q && !init_fail_i &&
       (walk_held > (ResidDepth + 1)'(block_done));
   assign block_count = 2'(block_done) + 2'(block_rejected) + 2'(block_failed);
   assign blocks_sum = 17'(blocks_q) + 17'(block_count);

@@ -155,6 +155,7 @@ module slp_cabac_dec
   logic stall_window;
   logic stall_init;
   logic init_wait;
+  logic init_fail;
 
   // line buffer
   slp_nbr_req_t nbr_req;
@@ -325,6 +326,7 @@ module slp_cabac_dec
       .eng_window_i        (stall_window),
       .eng_init_i          (stall_init),
       .init_wait_i         (init_wait),
+      .init_fail_i         (init_fail),
       .stall_cause_o       (stall_cause)
   );
 
@@ -355,6 +357,7 @@ module slp_cabac_dec
       .stall_window_o(stall_window),
       .stall_init_o  (stall_init),
       .init_wait_o   (init_wait),
+      .init_fail_o   (init_fail),
       .err_o         (err_ev[ErrSrcArith]),
       .regular_bins_o(stats.regular_bins),
       .bypass_bins_o (stats.bypass_bins),

@@ -43,6 +43,7 @@ module tb_arith_dec
   logic stall_window;
   logic stall_init;
   logic init_wait;
+  logic init_fail;
   slp_err_ev_t err;
   logic [31:0] regular_bins;
   logic [31:0] bypass_bins;
@@ -82,6 +83,7 @@ module tb_arith_dec
       .stall_window_o(stall_window),
       .stall_init_o  (stall_init),
       .init_wait_o   (init_wait),
+      .init_fail_o   (init_fail),
       .err_o         (err),
       .regular_bins_o(regular_bins),
       .bypass_bins_o (bypass_bins),
@@ -557,6 +559,7 @@ module tb_arith_dec
   int unsigned reinit_count;
   int unsigned accept_marks[$];
   bit abort_seen_q;
+  bit err_in_init;
 
   always @(posedge clk_i) begin
     if (rst_n) begin
@@ -584,6 +587,10 @@ module tb_arith_dec
       if (abort && !abort_seen_q && err_seen && (err_code == ErrArithRange || init_fail_case) &&
           !init_wait && !job_start) begin
         fail("initialization wait dropped before the abort");
+      end
+      if (err.valid) err_in_init = init_wait;
+      if (abort && !abort_seen_q && !job_start && init_fail != (err_seen && err_in_init)) begin
+        fail($sformatf("initialization failure flag %0b at the abort", init_fail));
       end
     end
     abort_seen_q <= abort;

@@ -138,6 +138,7 @@ module port_env
   logic eng_window;
   logic eng_init;
   logic init_wait;
+  logic init_fail;
   slp_stall_t stall_cause;
 
   if (Encoder) begin : g_enc
@@ -262,6 +263,7 @@ module port_env
         .eng_window_i        (eng_window),
         .eng_init_i          (eng_init),
         .init_wait_i         (init_wait),
+        .init_fail_i         (init_fail),
         .stall_cause_o       (stall_cause)
     );
     assign enc_req = '0;
@@ -846,6 +848,9 @@ module port_env
       end
     end
   end
+
+  // the bench's engine never fails an initialization
+  assign init_fail = 1'b0;
 
   always @(negedge clk) begin
     slp_stall_t want;

@@ -311,8 +311,7 @@ its interface specification allows.
   510 or 511 `RspAborted`, where the interface specification answers it
   `RspOk`, and does the same with a `SynRaw` whose re-initialization finds
   510 or 511, which the specification answers `RspOk` with its bits. It
-  then leaves out of word 6 a residual request charged with that error,
-  which the specification counts. It also gives an encoder overflow's
+  also gives an encoder overflow's
   position as the capacity rather than the capacity plus one. The tests
   that meet these cases expect the specification's values.
 - `make gate-sim` leaves out the testbench's probes into the RTL hierarchy,

@@ -31,11 +31,9 @@ module slp_test_repair_range;
 
   localparam byte unsigned SetFill = 8'hA5;
 
-  // One failing decoder job and the outcome that the specification gives it. An H.265
-  // level out of range is judged on the last bin of its sub-block, so the data may
-  // run out in the bins between the level and that bin, and the job then ends with
-  // ErrSliceUnderrun where the model, which judges the level at once, reports
-  // ErrLevelRange.
+  // One failing decoder job and its outcome. An H.265 level out of range is judged on
+  // the last bin of its sub-block, so the data may run out in the bins between the
+  // level and that bin, and the job then ends with ErrSliceUnderrun.
   class range_case;
     string name;
     slp_tb_job job;
@@ -280,6 +278,10 @@ module slp_test_repair_range;
       info.tail_bins = tail_bins(blk, at, rice, rem);
       if (res.err == ErrEgkPrefix)
         info.tail_bins += hevc_remaining_bins(rem, rice).len() - (HevcRemPrefixMax + 1);
+
+      // the model fails a level out of range at the last bin of its sub-block, and the
+      // cuts are placed from the bin that completes the level
+      if (res.err == ErrLevelRange) info.fail_bit = res.err_bit - info.tail_bins;
       info.open_bytes = BeatBytes * (1 + SbBeats * listed_through(blk, sub_block_of(blk, at)));
     end else begin
       abs_value = (blk.coef[at] < 0) ? -blk.coef[at] : blk.coef[at];
@@ -291,7 +293,7 @@ module slp_test_repair_range;
     return info;
   endfunction
 
-  // The job on the first length bytes of the slice, with the specification's outcome.
+  // The job on the first length bytes of the slice; the model's outcome must match the cut.
   function automatic range_case make_case(string name, slp_job script, byte unsigned bytes[$],
                                           fault_info info, int unsigned length);
     range_case c;
@@ -299,13 +301,31 @@ module slp_test_repair_range;
     byte unsigned cut[$];
     int unsigned end_bit;
     int unsigned total;
+    slp_err_e exp_err;
+    int unsigned exp_bit;
 
     cut = bytes[0:length-1];
     c = new();
     c.job = tb_top.u_env.dec_job_bytes(script, cut);
     res = c.job.model_result;
     c.name = $sformatf("%s job %0d", name, c.job.tag());
-    check(res.err == info.model_err && res.err_bit == info.fail_bit &&
+
+    // An H.265 level out of range fails at the end of its sub-block, so a cut inside the
+    // sub-block's remaining bins is an underrun (interface specification, word 1).
+    exp_err = info.model_err;
+    exp_bit = info.fail_bit;
+    if (script.standard == StdHevc && info.model_err == ErrLevelRange) begin
+      end_bit = info.fail_bit + info.tail_bins;
+      total = rbsp_bits(script, cut);
+      if (end_bit > total) begin
+        exp_err = ErrSliceUnderrun;
+        exp_bit = total;
+        c.late_underrun = 1;
+      end else begin
+        exp_bit = end_bit;
+      end
+    end
+    check(res.err == exp_err && (c.late_underrun || res.err_bit == exp_bit) &&
               res.block_count == info.block + 1, $sformatf(
           "test construction: %s decodes to %s at bit %0d in block count %0d once cut to %0d bytes, not %s at bit %0d in count %0d",
           c.name,
@@ -316,30 +336,22 @@ module slp_test_repair_range;
           res.block_count,
           length,
           err_name(
-              info.model_err
+              exp_err
           ),
-          info.fail_bit,
+          exp_bit,
           info.block + 1
           ));
 
     c.code = res.err;
     c.err_pos = res.err_pos;
     c.open_bytes = info.open_bytes;
-    if (script.standard == StdHevc && res.err == ErrLevelRange) begin
-      end_bit = info.fail_bit + info.tail_bins;
-      total = rbsp_bits(script, cut);
-      if (end_bit > total) begin
-        c.code = ErrSliceUnderrun;
-        c.err_pos = bytes_for(script, cut, total);
-        c.late_underrun = 1;
-        late_seen++;
-        note($sformatf(
-             "%s: the data ends %0d bits before the end of the level's sub-block, so %s at byte %0d where the model gives %s at byte %0d",
-             c.name, end_bit - total, err_name(c.code), c.err_pos, err_name(res.err), res.err_pos));
-      end else begin
-        c.err_pos = bytes_for(script, cut, end_bit);
-        range_seen++;
-      end
+    if (c.late_underrun) begin
+      check(c.err_pos == bytes_for(script, cut, exp_bit), $sformatf(
+            "test construction: %s underruns at byte %0d in the model, not at the slice end %0d",
+            c.name, c.err_pos, bytes_for(script, cut, exp_bit)));
+      late_seen++;
+    end else if (script.standard == StdHevc && res.err == ErrLevelRange) begin
+      range_seen++;
     end else if (res.err == ErrEgkPrefix) begin
       prefix_seen++;
     end else begin

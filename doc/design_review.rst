@@ -740,3 +740,63 @@ that held are listed below.
        the capacity when it ends and raise ``ErrRecordOverflow`` in place
        of its done.
      - ``record_overflow_sweep``, ``unit-hevc``
+
+Requests answered by the port
+-----------------------------
+
+A second fault found at the decoder's ports changed when the port answers a
+request that it completes without the engine. The same reviewer read that
+change of the specification before its RTL was written. The fault (U1) and
+each finding that held are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - A ``SynUnit`` right behind the request that carries a failed
+       initialization (too few bits, an offset of 510 or 511 at the start
+       or after a ``SynRaw``) was answered ``RspOk``, because the port
+       completed it when it was taken.
+     - high
+     - A unit is entered in the reorder buffer as held and completed once
+       every entry ahead is complete, ``RspAborted`` if one of them was
+       aborted. Units, snapshots, ``SynAbort`` and the port's ordered
+       errors are taken only while the engine's ``init_wait_o`` is low.
+     - ``unit_init_cut``, ``unit_init_offset``, ``unit_raw_reinit``,
+       ``unit-port``, ``unit-arith``
+   * - U2
+     - A unit taken in the cycle of ``job_start_i`` or behind a
+       re-initializing ``SynRaw`` that the engine had not yet taken found
+       ``init_wait_o`` still low.
+     - high
+     - The port takes no request in the cycle of ``job_start_i`` and moves
+       past an engine request only once the engine has taken it.
+     - ``unit_init_offset``, ``unit_raw_reinit``
+   * - U3
+     - A unit behind a block that failed its record check, or behind a
+       ``TermMustEnd`` of 0, could be completed before the abort arrived.
+     - high
+     - Such entries ahead are aborted in the cycle of their outcome, so the
+       held unit follows them; after a failed check every later unit is
+       entered aborted.
+     - ``unit_cut_random``
+   * - U4
+     - In the encoder an H.265 unit behind a block whose record failed was
+       answered ``RspOk``.
+     - medium
+     - The encoder shares the held entries of the reorder buffer.
+     - ``unit_record_cut``, ``unit_cut_random``
+   * - U5
+     - A residual request charged with a failed initialization was counted
+       in word 6 when the walk already held it at the abort and not
+       otherwise, so the count depended on the parser's timing.
+     - medium
+     - The error belongs to no block, so the request is not counted. The
+       engine reports ``init_fail_o`` and the port leaves the block out.
+     - ``unit_init_offset``, ``unit-arith``

@@ -651,6 +651,31 @@ rule.
      - both
      - random clean jobs of both standards with only the per-block term,
        in lockstep and streamed, none of which may time out
+   * - ``abort_after_done``
+     - dec
+     - H.265 jobs of a dense block (mostly 32x32), a second dense block and
+       more requests, and H.264 jobs of four dense 4x4 blocks, ended by
+       ``CTRL.ABORT`` 0 to 150 cycles after the first block's done pulse, by
+       an AXI read error on the slice bytes behind the first block, released
+       0 to 150 cycles after that pulse, and by watchdog budgets from the
+       smallest that lets the first block pass to 150 cycles above it; the
+       slice is placed so that a 4 KB boundary follows the first block's
+       bytes, and the reads behind it are held until the end or the whole
+       slice is read 60 to 200 cycles late, with record writes at 60 to 120
+       cycles of latency and WREADY high in 30 % to 70 % of cycles; every job
+       must end, the responses are the model's up to the first
+       ``RspAborted``, the code is the event's, word 6 lies between the
+       blocks answered ``RspOk`` and the block in progress, the bins, word 2
+       and word 1 are at least the model's for the requests carried out, the
+       records of blocks answered ``RspOk`` are complete and counted in word
+       3, and any other beat up to word 3 is the model's or untouched
+   * - ``abort_after_done_reset``
+     - dec
+     - the same jobs ended by a soft reset 0 to 150 cycles after the first
+       block's done pulse, the held reads answered up to 300 cycles later;
+       the drain ends without ``BUS_HANG``, every owed request is answered
+       ``RspAborted``, the written record beats are the model's or
+       untouched, and the same job run again and a random job are exact
 
 Stress tests
 ~~~~~~~~~~~~

@@ -36,6 +36,7 @@ TB_FILES := \
 	dv/tests/slp_test_repair_bus.sv \
 	dv/tests/slp_test_repair_order.sv \
 	dv/tests/slp_test_repair_err.sv \
+	dv/tests/slp_test_repair_abort.sv \
 	dv/tb/tb_top.sv
 TB_INCS := +incdir+rtl/include +incdir+dv/model +incdir+dv/tb
 TB_C := dv/tb/slp_regs_dpi.c
@@ -89,6 +90,8 @@ TB_TESTS_dec += wdog_block_budget
 TB_TESTS_enc += wdog_block_budget
 TB_TESTS_dec += wdog_block_random
 TB_TESTS_enc += wdog_block_random
+TB_TESTS_dec += abort_after_done
+TB_TESTS_dec += abort_after_done_reset
 
 # the regular list runs a tenth of the corruption campaign; make corrupt runs all of it
 TB_ARGS_corrupt ?= +JOBS=100

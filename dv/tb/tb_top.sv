@@ -214,6 +214,7 @@ module tb_top;
   slp_test_repair_bus u_test_repair_bus ();
   slp_test_repair_order u_test_repair_order ();
   slp_test_repair_err u_test_repair_err ();
+  slp_test_repair_abort u_test_repair_abort ();
 
   // outputs that must stay low in reset and for two cycles after it
   int unsigned since_reset;
@@ -413,6 +414,7 @@ module tb_top;
     if (!found) u_test_repair_bus.run(test_name, found);
     if (!found) u_test_repair_order.run(test_name, found);
     if (!found) u_test_repair_err.run(test_name, found);
+    if (!found) u_test_repair_abort.run(test_name, found);
     if (!found) fail($sformatf("no test named %s", test_name));
     finish_test();
   end

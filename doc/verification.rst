@@ -676,6 +676,13 @@ rule.
        the drain ends without ``BUS_HANG``, every owed request is answered
        ``RspAborted``, the written record beats are the model's or
        untouched, and the same job run again and a random job are exact
+   * - ``abort_after_done_timeout``
+     - dec
+     - the same jobs with the reads behind the boundary never answered and
+       ``BUS_TIMEOUT``, 0 until then, set to 1 to 100 cycles 0 to 150 cycles
+       after the first block's done pulse; ``ErrBusTimeout`` with
+       ``BUS_HANG``, the checks of ``abort_after_done``, then a pin reset of
+       the engine and the interconnect and an exact job
 
 Stress tests
 ~~~~~~~~~~~~

@@ -92,6 +92,7 @@ TB_TESTS_dec += wdog_block_random
 TB_TESTS_enc += wdog_block_random
 TB_TESTS_dec += abort_after_done
 TB_TESTS_dec += abort_after_done_reset
+TB_TESTS_dec += abort_after_done_timeout
 
 # the regular list runs a tenth of the corruption campaign; make corrupt runs all of it
 TB_ARGS_corrupt ?= +JOBS=100

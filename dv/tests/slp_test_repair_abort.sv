@@ -99,6 +99,7 @@ module slp_test_repair_abort;
     case (name)
       "abort_after_done": abort_after_done();
       "abort_after_done_reset": abort_after_done_reset();
+      "abort_after_done_timeout": abort_after_done_timeout();
       default: found = 0;
     endcase
   endtask
@@ -752,12 +753,6 @@ module slp_test_repair_abort;
       end
 
       watchdog_sweep(standard);
-
-      foreach (TimeoutOffsets[i]) begin
-        if (i % 3 == 0) shape = make_shape(standard);
-        c = make_case(shape, EndBusTimeout, ReadsHeld, TimeoutOffsets[i], 0);
-        timeout_case(c);
-      end
     end
 
     foreach (kinds_seen[k]) note($sformatf("cover: %0d jobs: %s", kinds_seen[k], k));
@@ -765,10 +760,6 @@ module slp_test_repair_abort;
           seen_count("EndHostAbort: done, first block unanswered at the end, then RspAborted") +
           seen_count("EndHostAbort: first block answered before the end") >= 20,
           "test construction: fewer than 20 host aborts after the first block's done");
-    check(seen_count("EndBusTimeout: done, first block unanswered at the end, then RspOk") +
-          seen_count("EndBusTimeout: done, first block unanswered at the end, then RspAborted") +
-          seen_count("EndBusTimeout: first block answered before the end") >= 6,
-          "test construction: fewer than 6 bus time-outs after the first block's done");
     check(seen_count("EndReadError: done, first block unanswered at the end, then RspOk") +
           seen_count("EndReadError: done, first block unanswered at the end, then RspAborted") +
           seen_count("EndReadError: first block answered before the end") >= 8,
@@ -792,6 +783,37 @@ module slp_test_repair_abort;
     tb_top.u_env.cycles(8);
     tb_top.u_env.start();
     clean_follower();
+  endtask
+
+  // The same jobs ended by a bus time-out on the held slice reads, the check switched
+  // on 0 to 150 cycles after the first block's done pulse
+  task automatic abort_after_done_timeout();
+    abort_shape shape;
+    abort_case c;
+    slp_std_e standard;
+    bit ok;
+
+    require_decoder(ok);
+    if (!ok) return;
+    syn_cfg = '{gap_pct: 0, gap_max: 0, rsp_ready_pct: 100};
+    tb_top.u_syn.record_times = 1;
+    mem_fixed_latency(MemLatency);
+    tb_top.u_env.start();
+
+    for (int unsigned s = 0; s < 2; s++) begin
+      standard = (s == 0) ? StdHevc : StdAvc;
+      foreach (TimeoutOffsets[i]) begin
+        if (i % 3 == 0) shape = make_shape(standard);
+        c = make_case(shape, EndBusTimeout, ReadsHeld, TimeoutOffsets[i], 0);
+        timeout_case(c);
+      end
+    end
+
+    foreach (kinds_seen[k]) note($sformatf("cover: %0d jobs: %s", kinds_seen[k], k));
+    check(seen_count("EndBusTimeout: done, first block unanswered at the end, then RspOk") +
+          seen_count("EndBusTimeout: done, first block unanswered at the end, then RspAborted") +
+          seen_count("EndBusTimeout: first block answered before the end") >= 8,
+          "test construction: fewer than 8 bus time-outs after the first block's done");
   endtask
 
   // registers as a reset leaves them

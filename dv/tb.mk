@@ -39,6 +39,7 @@ TB_FILES := \
 	dv/tests/slp_test_repair_walk.sv \
 	dv/tests/slp_test_repair_range.sv \
 	dv/tests/slp_test_repair_unit.sv \
+	dv/tests/slp_test_repair_abort.sv \
 	dv/tb/tb_top.sv
 TB_INCS := +incdir+rtl/include +incdir+dv/model +incdir+dv/tb
 TB_C := dv/tb/slp_regs_dpi.c
@@ -102,6 +103,9 @@ TB_TESTS_dec += unit_raw_reinit
 TB_TESTS_dec += unit_cut_random
 TB_TESTS_enc += unit_record_cut
 TB_TESTS_enc += unit_cut_random
+TB_TESTS_dec += abort_after_done
+TB_TESTS_dec += abort_after_done_reset
+TB_TESTS_dec += abort_after_done_timeout
 
 # the regular list runs a tenth of the corruption campaign; make corrupt runs all of it
 TB_ARGS_corrupt ?= +JOBS=100

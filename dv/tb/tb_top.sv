@@ -217,6 +217,7 @@ module tb_top;
   slp_test_repair_walk u_test_repair_walk ();
   slp_test_repair_range u_test_repair_range ();
   slp_test_repair_unit u_test_repair_unit ();
+  slp_test_repair_abort u_test_repair_abort ();
 
   // outputs that must stay low in reset and for two cycles after it
   int unsigned since_reset;
@@ -419,6 +420,7 @@ module tb_top;
     if (!found) u_test_repair_walk.run(test_name, found);
     if (!found) u_test_repair_range.run(test_name, found);
     if (!found) u_test_repair_unit.run(test_name, found);
+    if (!found) u_test_repair_abort.run(test_name, found);
     if (!found) fail($sformatf("no test named %s", test_name));
     finish_test();
   end

@@ -307,6 +307,18 @@ its interface specification allows.
   counts the header's slot. The records of every block answered `RspOk` are
   complete, unless a record write gets an error response, which can arrive
   after its block was answered.
+- When a bus time-out ends a decoder job, word 6 leaves out the block in
+  progress, which a host abort or a read error at the same moment counts, so
+  it can name a block answered `RspOk` as the failing one. The test
+  `abort_after_done_timeout` shows it and is listed in
+  `dv/tests/known_failures.txt`.
+- The decoder walks pulse a block's done one cycle after its last result,
+  and an error of a later bin reaches the port no earlier than that cycle.
+  The review of this rule asked for two assertions that are not written: one
+  in the engine that no bin's error comes before the cycle of its result,
+  and one in the core that no done falls in a cycle of an abort raised by a
+  later block. The tests `walk_done_cut`, `walk_done_sweep` and
+  `abort_after_done` check the outcome at the ports.
 - The reference model answers the begin of a job whose initial offset is
   510 or 511 `RspAborted`, where the interface specification answers it
   `RspOk`, and does the same with a `SynRaw` whose re-initialization finds

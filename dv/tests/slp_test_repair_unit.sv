@@ -72,7 +72,6 @@ module slp_test_repair_unit;
     int unsigned blocks;
     int charged;
     bit lockstep;
-    bit pos_bound;
     bit overflow;
     bit reads_ahead;
   endclass
@@ -454,10 +453,7 @@ module slp_test_repair_unit;
       check_dec_records(c, where);
     end else begin
       tb_top.u_env.check_count(where, "terminate bins", got.term_bins, want.term_bins);
-      // an H.265 level out of range fails at the last bin of its sub-block
-      if (c.pos_bound)
-        check_within(where, "error position", got.err_pos, want.err_pos, job.slice_len);
-      else tb_top.u_env.check_count(where, "error position", got.err_pos, want.err_pos);
+      tb_top.u_env.check_count(where, "error position", got.err_pos, want.err_pos);
       check_dec_records(c, where);
     end
     tb_top.u_env.host.check_sets(job, want);
@@ -840,7 +836,6 @@ module slp_test_repair_unit;
                  script, bytes, lockstep);
     probe = c.job.model_result;
     c.overflow = (cause == CauseOverflow);
-    c.pos_bound = (script.standard == StdHevc && probe.err == ErrLevelRange);
     if (cause == CauseEnd) begin
       if (probe.err != ErrNone && !(probe.err == ErrTrailing && probe.err_item == err_at))
         return null;

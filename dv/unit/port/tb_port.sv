@@ -1037,7 +1037,9 @@ module port_env
   // engine model
 
   // the encoder engine stays busy for a few cycles after each request, as its queue drains
-  assign eng_idle = (pend_q.size() == 0) && !walk_busy && (rec_q.size() == 0);
+  // a done pulse enters rec_q in the next cycle, so the engine is not idle while it is out
+  assign eng_idle = (pend_q.size() == 0) && !walk_busy && (rec_q.size() == 0) &&
+      !avc_done_valid && !hevc_done_valid;
   assign walk_idle = !walk_busy;
   assign end_accept = Encoder && bin_req_valid && bin_req_ready && enc_req.kind == BinTerminate &&
       enc_req.count != 5'(WalkMark) && enc_req.term != TermPcm && enc_req.value[0];
@@ -1281,7 +1283,8 @@ module port_env
 
   // Each block that the walk ends is checked against the record capacity after a random delay,
   // one header per cycle at most. In walk error jobs a header may fail the check, which fails
-  // every later header of the job and aborts it, as an overflow does.
+  // every later header of the job and aborts it, as an overflow does. The first header of such
+  // a job that reaches the check fails until one has, so every seed meets the case.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_hdr_done <= 1'b0;
@@ -1305,7 +1308,8 @@ module port_env
         rec_q.delete();
       end else if (rec_q.size() != 0 && rec_q[0].due <= cycle) begin
         hdr = rec_q.pop_front();
-        if (kinds[hdr.job] == JobWalkError && !rec_over[hdr.job] && $urandom_range(0, 3) == 0) begin
+        if (kinds[hdr.job] == JobWalkError && !rec_over[hdr.job] &&
+            (rec_overflows == 0 || $urandom_range(0, 3) == 0)) begin
           rec_over[hdr.job] = 1'b1;
           rec_overflows++;
           rec_overflow_now <= running && hdr.job == run_job;

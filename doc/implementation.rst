@@ -326,16 +326,16 @@ of the RTL runs are not made on a netlist.
 Results
 -------
 
-Every figure below was measured on the RTL of commit 779cf20, with the
-constraints and layout settings that commit d8648da introduced and that have
-not changed since. Synthesis, the gate-level runs, both whole builds and the
-units whose RTL changed after d8648da (``slp_job``, ``slp_err``,
-``slp_bits_dec``, ``slp_arith_dec``, ``slp_port_dec``, ``slp_avc_dec``,
-``slp_hevc_dec``, ``slp_port_enc``, ``slp_hevc_enc``) ran on 779cf20. The
-other units (``slp_ctx``, ``slp_nbr``, ``slp_bits_enc``, ``slp_arith_enc``,
-``slp_avc_enc``), whose RTL is the same on both commits, ran on d8648da. The
-targets of ``make pnr`` ran in two calls with ``PNR_CORES=2``, three or four
-at a time beside other work on an eight-core machine.
+Every figure below was measured with the constraints and layout settings
+that commit d8648da introduced and that have not changed since. Synthesis,
+the gate-level runs, both whole builds and the five units whose RTL changed
+after 779cf20 (``slp_arith_dec``, ``slp_port_dec``, ``slp_avc_dec``,
+``slp_hevc_dec``, ``slp_port_enc``) ran on the RTL of 5f43375. Of the other
+units, whose RTL did not change, ``slp_job``, ``slp_err``, ``slp_bits_dec``
+and ``slp_hevc_enc`` ran on 779cf20, and ``slp_ctx``, ``slp_nbr``,
+``slp_bits_enc``, ``slp_arith_enc`` and ``slp_avc_enc`` on d8648da. The
+targets of ``make pnr`` ran with ``PNR_CORES=2`` or 3, up to five at a time
+beside test runs on an eight-core machine.
 
 Synthesis of the builds (``make synth``):
 
@@ -347,28 +347,28 @@ Synthesis of the builds (``make synth``):
      - ``slp_cabac_enc``
      - Target
    * - cells
-     - 187,857
-     - 142,602
+     - 187,556
+     - 143,070
      -
    * - registers
-     - 39,817
-     - 32,683
+     - 39,844
+     - 32,699
      -
    * - cell area
-     - 28,930.6 um2
-     - 22,696.6 um2
+     - 28,999.2 um2
+     - 22,738.1 um2
      -
    * - slack by the layout estimate
-     - +28 ps
-     - +2 ps
+     - +11 ps
+     - +11 ps
      - forecast only
    * - worst slack, ideal clocks (``wns.rpt``)
-     - -147.0 ps
-     - -124.1 ps
+     - -110.1 ps
+     - -19.1 ps
      - forecast only
    * - total negative slack, ideal clocks (``tns.rpt``)
-     - -4,975.4 ps
-     - -669.2 ps
+     - -4,320.2 ps
+     - -19.1 ps
      - forecast only
    * - macros
      - one ``fakeram7_256x32`` in ``u_core.u_nbr``, three
@@ -381,12 +381,12 @@ Synthesis of the builds (``make synth``):
 
 The synthesis slack is a forecast. The routed whole builds are the measure of
 the 333 MHz clock. The decoder's latest path with ideal clocks runs from the
-H.265 request walk's state register (``u_hevc.u_req.state_q``) into the
-context stage's row register (``u_arith.u_ctx/a_row_q``), and the encoder's
-from the engine's range register (``u_arith.range_q``) into its output
-sequencer (``u_arith.u_out.seq_q``), a unit whose RTL has not changed since
-its synthesis met. After routing, each whole build meets setup at WC by more
-than 360 ps.
+engine's count of used bits (``u_arith.used_q``) into the context stage's
+row register (``u_arith.u_ctx/a_row_q``), and the encoder's from the engine's
+range register (``u_arith.range_q``) into its output sequencer
+(``u_arith.u_out.seq_q``), a unit whose RTL has not changed since its
+synthesis met. After routing, each whole build meets setup at WC by more
+than 190 ps.
 
 Area by unit
 ~~~~~~~~~~~~
@@ -402,65 +402,65 @@ The second pass of ``make synth`` keeps every module and counts by instance.
      - Encoder cells
      - Encoder area
    * - ``u_arith`` (engine)
-     - 57,919
-     - 8,072.8 um2
-     - 38,626
-     - 5,424.5 um2
+     - 57,287
+     - 8,016.2 um2
+     - 38,345
+     - 5,421.5 um2
    * - ``u_port`` (syntax port)
-     - 3,421
-     - 526.3 um2
-     - 2,704
-     - 436.7 um2
+     - 3,655
+     - 551.4 um2
+     - 3,039
+     - 466.0 um2
    * - ``u_bits``
-     - 3,254
-     - 438.3 um2
-     - 3,077
-     - 484.6 um2
+     - 3,263
+     - 439.2 um2
+     - 3,070
+     - 483.0 um2
    * - ``u_avc``
-     - 3,354
-     - 558.5 um2
-     - 2,798
+     - 3,256
+     - 580.4 um2
+     - 2,785
      - 436.0 um2
    * - ``u_hevc``
-     - 29,776
-     - 4,426.2 um2
-     - 15,787
-     - 2,111.4 um2
+     - 28,268
+     - 4,353.2 um2
+     - 15,497
+     - 2,102.5 um2
    * - ``u_core.u_job``
-     - 56,185
-     - 10,151.3 um2
-     - 45,316
-     - 8,582.3 um2
+     - 58,217
+     - 10,214.7 um2
+     - 45,800
+     - 8,593.8 um2
    * - ``u_core.u_ctx``
-     - 24,413
-     - 3,875.0 um2
-     - 27,307
-     - 4,068.0 um2
+     - 25,258
+     - 3,917.4 um2
+     - 27,511
+     - 4,077.8 um2
    * - ``u_core.u_err``
-     - 2,398
-     - 431.2 um2
-     - 2,389
-     - 433.9 um2
+     - 2,445
+     - 433.3 um2
+     - 2,434
+     - 437.3 um2
    * - ``u_core.u_nbr``
-     - 291
-     - 391.6 um2
+     - 301
+     - 392.0 um2
      - 294
      - 391.7 um2
    * - ``u_core`` glue and reset synchronizers
-     - 406
-     - 32.0 um2
-     - 403
-     - 34.0 um2
+     - 529
+     - 39.0 um2
+     - 424
+     - 32.8 um2
    * - top level
-     - 15,725
-     - 1,349.9 um2
-     - 3,901
-     - 293.5 um2
+     - 16,109
+     - 1,440.9 um2
+     - 3,871
+     - 295.6 um2
    * - total
-     - 197,142
-     - 30,253.2 um2
-     - 142,602
-     - 22,696.6 um2
+     - 198,588
+     - 30,377.7 um2
+     - 143,070
+     - 22,738.1 um2
 
 The top-level row holds logic that the optimisation moved over the module
 borders, most of it from the decoder's engine and walks.
@@ -483,18 +483,18 @@ in the router's DRC report, and met setup and hold at both corners
      - Hold BC
      - Equivalence
    * - ``slp_cabac_dec``
-     - 201,344
-     - +384.2 ps
-     - +771.7 ps
-     - +46.5 ps
-     - +7.9 ps
+     - 200,503
+     - +193.5 ps
+     - +765.1 ps
+     - +45.3 ps
+     - +11.4 ps
      - see below
    * - ``slp_cabac_enc``
-     - 149,513
-     - +368.5 ps
-     - +763.7 ps
-     - +46.6 ps
-     - +10.3 ps
+     - 149,642
+     - +348.1 ps
+     - +756.8 ps
+     - +46.5 ps
+     - +10.7 ps
      - see below
    * - ``slp_job``
      - 60,146
@@ -532,32 +532,32 @@ in the router's DRC report, and met setup and hold at both corners
      - +24.6 ps
      - proved
    * - ``slp_arith_dec``
-     - 38,706
-     - +161.3 ps
-     - +662.0 ps
-     - +68.3 ps
+     - 39,068
+     - +184.4 ps
+     - +680.4 ps
+     - +67.9 ps
      - +20.7 ps
      - proved
    * - ``slp_port_dec``
-     - 3,754
-     - +571.2 ps
-     - +864.4 ps
-     - +20.4 ps
-     - +12.9 ps
+     - 4,050
+     - +570.4 ps
+     - +864.7 ps
+     - +19.6 ps
+     - +13.6 ps
      - proved
    * - ``slp_avc_dec``
-     - 4,122
-     - +326.8 ps
-     - +748.9 ps
-     - +41.0 ps
-     - +14.3 ps
+     - 4,233
+     - +273.7 ps
+     - +722.3 ps
+     - +35.2 ps
+     - +14.4 ps
      - proved
    * - ``slp_hevc_dec``
-     - 37,907
-     - +129.2 ps
-     - +652.2 ps
-     - +51.4 ps
-     - +12.4 ps
+     - 38,133
+     - +67.3 ps
+     - +622.4 ps
+     - +51.9 ps
+     - +12.0 ps
      - proved
    * - ``slp_bits_enc``
      - 3,124
@@ -574,11 +574,11 @@ in the router's DRC report, and met setup and hold at both corners
      - +14.5 ps
      - proved
    * - ``slp_port_enc``
-     - 3,173
-     - +492.8 ps
-     - +824.7 ps
-     - +16.0 ps
-     - +13.7 ps
+     - 3,393
+     - +511.6 ps
+     - +834.7 ps
+     - +18.2 ps
+     - +12.9 ps
      - proved
    * - ``slp_avc_enc``
      - 3,178
@@ -597,7 +597,7 @@ in the router's DRC report, and met setup and hold at both corners
 
 Total setup and hold slack is 0 ps at both corners in every layout. The cells
 of a whole build are those of its synthesis with the units kept as modules.
-After layout the decoder holds 229,639 cells and the encoder 168,532, without
+After layout the decoder holds 230,228 cells and the encoder 170,725, without
 fill and tap cells. Every output holds its value 50 ps past the edge (the
 minimum output delay of -50 ps), so output hold paths are timed as well. The
 whole ``slp_hevc_enc`` is proved in one piece, because its record reader
@@ -697,10 +697,10 @@ Not run or not passed
   ``slp_job`` needed the hints and more than the target's 600 s for them in
   both builds, and the glue of the routed encoder is refused on an undriven
   unit input that no unit reads.
-* The ideal-clock slack of synthesis is negative in the decoder (-147.0 ps,
-  total -4,975.4 ps) and the encoder (-124.1 ps, total -669.2 ps, ``make
+* The ideal-clock slack of synthesis is negative in the decoder (-110.1 ps,
+  total -4,320.2 ps) and the encoder (-19.1 ps, total -19.1 ps, ``make
   synth``). It is a forecast. The routed whole builds meet setup at WC by
-  384.2 ps and 368.5 ps.
+  193.5 ps and 348.1 ps.
 * The hold of paths between units laid out alone is timed only against the
   port budgets of each layout. Between the CABAC units the whole-build
   layouts time it; between the units of ``slp_rdo`` no run does.

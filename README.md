@@ -188,23 +188,23 @@ d8648da were laid out on that commit (`doc/implementation.rst`).
 | --- | --- | --- | --- |
 | decoder throughput, H.265 16x16 and 32x32 jobs, QP 22, 100-cycle memory latency | 1.4 bins per cycle | 1.617 | `make top` (test `perf_dec`) |
 | encoder throughput, same workload | 1.8 bins per cycle | 2.301 | `make top` (test `perf_enc`) |
-| decoder throughput, H.264 4:2:0 macroblocks with dense coefficients, 100-cycle memory latency | none set | 1.325 | `make build/tb/sim-dec/perf_avc_dec.res` |
+| decoder throughput, H.264 4:2:0 macroblocks with dense coefficients, 100-cycle memory latency | none set | 1.324 | `make build/tb/sim-dec/perf_avc_dec.res` |
 | encoder throughput, same H.264 workload | none set | 1.569 | `make build/tb/sim-enc/perf_avc_enc.res` |
 | corrupted slices flagged, one random byte each | 95 % of 1,000 | 99.2 % (992) | `make corrupt` |
-| worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.283 | `make corrupt` |
+| worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.280 | `make corrupt` |
 | job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
 | RTL lines and branches covered, CABAC units | 90 % | 99.2 % and 98.2 % | `make coverage` |
 | cover properties of the RTL and covergroup bins reached, both blocks | every one, or listed with its reason | 19 of 19 properties, 880 of 880 bins | `make coverage` |
 | read and write bursts in flight at most | exactly 8 | 8 and 8 in both builds | `make top` (tests `bursts_rd`, `bursts_wr`) |
 | stall causes and issue cycles against the measured job cycles | equal | equal in `perf_dec` (116,330 cycles) and `perf_enc` (81,642) | `make top` (tests `perf_dec`, `perf_enc`) |
 | syntax port hold of one snapshot, buffer free, from the later of the cycle after its acceptance and the response before it | none set | 35 (decoder), 39 (encoder) | `make top` (test `saved_wpp_dep`) |
-| worst setup slack at WC of the routed whole build, decoder and encoder | 0 ps or more at 3,000 ps | +384.2 ps and +368.5 ps | `make pnr` (`pnr-build-dec`, `pnr-build-enc`) |
-| worst hold slack at BC of the routed whole build, decoder and encoder, every output held 50 ps past the edge | 0 ps or more | +7.9 ps and +10.3 ps | `make pnr` |
+| worst setup slack at WC of the routed whole build, decoder and encoder | 0 ps or more at 3,000 ps | +193.5 ps and +348.1 ps | `make pnr` (`pnr-build-dec`, `pnr-build-enc`) |
+| worst hold slack at BC of the routed whole build, decoder and encoder, every output held 50 ps past the edge | 0 ps or more | +11.4 ps and +10.7 ps | `make pnr` |
 | unrouted nets and router DRC violations, both builds and all 14 units | none | none | `make pnr` |
 | units whose routed netlist is proved equal to the RTL | all 14 | all 14 | `make pnr` |
 | routed whole builds proved equal to the RTL, unit by unit with the glue | both | decoder: all 19 proofs passed, three of them only by hand with the target's inputs; encoder: 18 passed (one by hand), the glue refused on one undriven unit input (see known issues) | `make pnr` (`pnr-build-equiv-enc`, `pnr-build-equiv-dec`) |
 | netlist runs from unknown register values (smoke, 30 H.264 and 30 H.265 jobs) | pass | pass on both builds | `make gate-sim` |
-| worst setup slack with ideal clocks at the slow corner, decoder and encoder (forecast) | none; the routed build is the measure | -147.0 ps and -124.1 ps | `make synth` |
+| worst setup slack with ideal clocks at the slow corner, decoder and encoder (forecast) | none; the routed build is the measure | -110.1 ps and -19.1 ps | `make synth` |
 | mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 0 proved, 1 waived (M16) | `make mutants` |
 | RTL files in Verible's format | every one | every one | `make lint` (`lint-format`) |
 

@@ -619,18 +619,17 @@ layouts and test runs.
      - Encoder
    * - RTL against the synthesized module, nine units
      - 8 in the target; ``slp_job`` had no answer within 600 s with hints
-       and 3,600 s without, and passed by hand with hints and 2,700 s
-     - 8 in the target; ``slp_job`` as in the decoder
+       and 3,600 s without, and passed by hand with hints in about 510 s
+     - 8 in the target; ``slp_job`` as in the decoder, by hand in under 60 s
    * - synthesized against the routed module, nine units
-     - 8 in the target; ``slp_job``, which the target had not reached,
-       passed by hand
+     - 9 proved
      - 9 proved
    * - glue: top and ``slp_core`` with the units as boxes
-     - proved by hand with the target's inputs
-     - refused: bit 79 of ``job_cfg`` (the top bit of the dependent-slice
-       save address) reaches the inputs of ``u_avc``, ``u_bits`` and
-       ``u_hevc`` undriven, because the layout kept that net only for its
-       pin on ``u_port``; no unit reads the bit
+     - refused: bit 196 of ``job_cfg`` (bit 2 of the slice length) reaches
+       the inputs of ``u_avc``, ``u_bits``, ``u_hevc`` and ``u_port``
+       undriven, because the layout removed its driver in the top; no unit
+       reads the bit
+     - proved
 
 The hand runs used the target's own inputs and settings, with only the
 budget and the hints changed. The glue proofs run without the check of
@@ -693,10 +692,10 @@ Not run or not passed
   reset pins that the RTL lacks, because no register of the ASAP7 library
   with a clear pin can meet that check (see Layout). The unit proofs make it.
 * ``make pnr-build-equiv-dec`` and ``make pnr-build-equiv-enc`` have not
-  passed in one run on 779cf20 (see Layout under Results). The RTL step of
-  ``slp_job`` needed the hints and more than the target's 600 s for them in
-  both builds, and the glue of the routed encoder is refused on an undriven
-  unit input that no unit reads.
+  passed in one run on 5f43375 (see Layout under Results). The RTL step of
+  ``slp_job`` had no answer within the target's budgets on a loaded machine
+  in both builds and passed by hand with the hints, and the glue of the
+  routed decoder is refused on an undriven unit input that no unit reads.
 * The ideal-clock slack of synthesis is negative in the decoder (-110.1 ps,
   total -4,320.2 ps) and the encoder (-19.1 ps, total -19.1 ps, ``make
   synth``). It is a forecast. The routed whole builds meet setup at WC by

@@ -202,7 +202,7 @@ d8648da were laid out on that commit (`doc/implementation.rst`).
 | worst hold slack at BC of the routed whole build, decoder and encoder, every output held 50 ps past the edge | 0 ps or more | +11.4 ps and +10.7 ps | `make pnr` |
 | unrouted nets and router DRC violations, both builds and all 14 units | none | none | `make pnr` |
 | units whose routed netlist is proved equal to the RTL | all 14 | all 14 | `make pnr` |
-| routed whole builds proved equal to the RTL, unit by unit with the glue | both | decoder: all 19 proofs passed, three of them only by hand with the target's inputs; encoder: 18 passed (one by hand), the glue refused on one undriven unit input (see known issues) | `make pnr` (`pnr-build-equiv-enc`, `pnr-build-equiv-dec`) |
+| routed whole builds proved equal to the RTL, unit by unit with the glue | both | decoder: 18 passed (one by hand), the glue refused on one undriven unit input (see known issues); encoder: all 19 passed, one of them only by hand with the target's inputs | `make pnr` (`pnr-build-equiv-enc`, `pnr-build-equiv-dec`) |
 | netlist runs from unknown register values (smoke, 30 H.264 and 30 H.265 jobs) | pass | pass on both builds | `make gate-sim` |
 | worst setup slack with ideal clocks at the slow corner, decoder and encoder (forecast) | none; the routed build is the measure | -110.1 ps and -19.1 ps | `make synth` |
 | mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 0 proved, 1 waived (M16) | `make mutants` |
@@ -249,20 +249,21 @@ its interface specification allows.
 ### CABAC engine
 
 - `make pnr-build-equiv-dec` and `make pnr-build-equiv-enc` have not
-  passed in one run on 779cf20, so `make pnr` fails on them. Each routed
-  build is proved unit by unit (each unit's module against its RTL, then
-  against the routed module) and its glue with the units as black boxes: 19
-  proofs. In the decoder all 19 passed, but the RTL proof of `slp_job` had
-  no answer within the target's budgets (600 s with the synthesis hints,
-  then 3,600 s without) on a loaded machine and passed by hand with the
-  hints and 2,700 s; that unit's layout step and the glue, which the target
-  had not reached, passed by hand with the target's inputs. In the encoder
-  the RTL proof of `slp_job` likewise passed only by hand with the hints,
-  and the glue proof is refused: bit 79 of `job_cfg` (the top address bit of
-  the dependent-slice save address) reaches the input ports of `u_avc`,
-  `u_bits` and `u_hevc` undriven in the routed netlist, where the layout
-  kept the net only for its pin on `u_port`. None of these units reads the
-  bit, so the routed logic is unaffected, but the glue is unproved. The other 17 proofs of the encoder passed in the target.
+  passed on 5f43375, so `make pnr` fails on them. Each routed build is
+  proved unit by unit (each unit's module against its RTL, then against the
+  routed module) and its glue with the units as black boxes: 19 proofs. In
+  both builds the RTL proof of `slp_job` had no answer within the target's
+  budgets (600 s with the synthesis hints, then 3,600 s without) on a loaded
+  machine, and passed by hand with the target's inputs and hints in about
+  510 s (decoder) and under 60 s (encoder). The encoder's other 18 proofs,
+  its glue included, passed in the target. In the decoder the other 17 unit
+  proofs passed and the glue proof is refused: bit 196 of `job_cfg` (bit 2
+  of the slice length) reaches the input ports of `u_avc`, `u_bits`,
+  `u_hevc` and `u_port` undriven in the routed netlist, because the layout
+  removed its driver in the top. None of these units reads the bit (their
+  routed modules have no load on it), so the routed logic is unaffected,
+  but the glue is unproved. The layouts of 779cf20 showed the same fault in
+  the encoder, on bit 79.
 - The glue proofs of both whole builds run with the checker's rule on clock
   and reset pins turned off. The only ASAP7 register with a clear pin stores
   the complement of its data, so the last stage of a reset synchronizer can

@@ -856,7 +856,7 @@ their 16 jobs. The sum of the causes must equal the sum of the cycle counts
      - Decoder (cycles)
      - Encoder (cycles)
    * - ``issue``
-     - 100,988 (87.0 %)
+     - 100,988 (86.8 %)
      - 80,956 (99.2 %)
    * - ``window``
      - 0
@@ -871,16 +871,16 @@ their 16 jobs. The sum of the causes must equal the sum of the cycle counts
      - 52
      - 16
    * - ``walk``
-     - 14,958 (12.9 %)
+     - 15,050 (12.9 %)
      - 491 (0.6 %)
    * - ``syntax``
-     - 128
+     - 240
      - 179
    * - sum of the causes
-     - 116,126
+     - 116,330
      - 81,642
    * - sum of the completion records
-     - 116,126
+     - 116,330
      - 81,642
 
 Corruption campaign

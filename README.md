@@ -175,14 +175,12 @@ is in `tools/README.rst`.
 ### CABAC engine
 
 The test and coverage rows were measured by a run of `.ci/run` on commit
-1fec68c, in which every step passed but the coverage run of the slp_rdo
-cost engine's unit testbench, which hit the 900 s wall-clock limit on a
-machine loaded with layouts and passed when run again alone (the limit is
-now 1,800 s). The mutant row was measured by `make mutants` on 724bd5d,
-whose RTL and tests are those of 1fec68c. The corruption campaign, synthesis, layout, proof and gate-level
-rows were measured on the RTL of 779cf20, which 1fec68c holds unchanged,
-with the constraints of d8648da; the units whose RTL did not change after
-d8648da were laid out on that commit (`doc/implementation.rst`).
+bea92e1, and the mutant row by `make mutants` on 075f1d6, which holds the same
+RTL and tests. The corruption campaign, synthesis, layout, proof and
+gate-level rows were measured on the RTL of 5f43375, which bea92e1 holds
+unchanged, with the constraints of d8648da; the units whose RTL did not
+change after 779cf20 or d8648da were laid out on those commits
+(`doc/implementation.rst`).
 
 | Figure | Target | Measured | Target name |
 | --- | --- | --- | --- |
@@ -193,7 +191,7 @@ d8648da were laid out on that commit (`doc/implementation.rst`).
 | corrupted slices flagged, one random byte each | 95 % of 1,000 | 99.2 % (992) | `make corrupt` |
 | worst corrupted job time against its bound (4x clean + 1,000 cycles) | at most 1.0 | 0.280 | `make corrupt` |
 | job after each corrupted slice decodes exactly | every one | every one | `make corrupt` |
-| RTL lines and branches covered, CABAC units | 90 % | 99.2 % and 98.2 % | `make coverage` |
+| RTL lines and branches covered, CABAC units | 90 % | 99.2 % and 98.4 % | `make coverage` |
 | cover properties of the RTL and covergroup bins reached, both blocks | every one, or listed with its reason | 19 of 19 properties, 880 of 880 bins | `make coverage` |
 | read and write bursts in flight at most | exactly 8 | 8 and 8 in both builds | `make top` (tests `bursts_rd`, `bursts_wr`) |
 | stall causes and issue cycles against the measured job cycles | equal | equal in `perf_dec` (116,330 cycles) and `perf_enc` (81,642) | `make top` (tests `perf_dec`, `perf_enc`) |
@@ -216,7 +214,8 @@ slices ended with `ErrTermValue` (872), `ErrSliceUnderrun` (95) and
 ### slp_rdo
 
 The test, coverage and proof rows were measured by the same run of
-`.ci/run` on 1fec68c, and the mutant row by `make mutants` on 724bd5d.
+`.ci/run` on bea92e1, and the mutant row by `make mutants` on 075f1d6, which
+holds the same RTL and tests and the renewed record of the M60 proof.
 Synthesis, the gate-level runs and the layout of the H.265
 walk were measured on 779cf20, and the layouts of the six units and the
 H.264 walk on d8648da, whose RTL of these units is that of 779cf20.

@@ -781,6 +781,31 @@ module slp_tb_env
     host.check_count(where, name, seen, expected);
   endfunction
 
+  // a count of the completion record from low to high, exact when the two are equal
+  function automatic void check_within(string where, string name, longint unsigned seen,
+                                       longint unsigned low, longint unsigned high);
+    if (low == high) check_count(where, name, seen, low);
+    else if (seen < low || seen > high)
+      fail($sformatf(
+           "%s: %s %0d in the completion record, expected %0d to %0d", where, name, seen, low, high
+           ));
+  endfunction
+
+  // Every request of the job with its expected response, exact unless RspAborted, which
+  // returns no result. In lockstep each request waits for the response before it.
+  task automatic play_checked(slp_tb_job job, slp_syn_rsp_t rsp[$], bit lockstep = 0);
+    slp_syn_item_t item;
+    foreach (job.script.items[i]) begin
+      item.req = job.script.items[i].req;
+      item.rsp = rsp[i];
+      item.mode = (rsp[i].status == RspAborted) ? RspMustAbort : RspExact;
+      item.job_tag = job.tag();
+      item.index = i;
+      tb_top.u_syn.push(item);
+      if (lockstep) do @(negedge tb_top.clk_i); while (!tb_top.u_syn.idle());
+    end
+  endtask
+
   function automatic void check_records(slp_tb_job job, slp_beat_t expected[$]);
     host.check_records(job, expected);
   endfunction

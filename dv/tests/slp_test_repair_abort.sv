@@ -488,14 +488,6 @@ module slp_test_repair_abort;
     endcase
   endtask
 
-  function automatic void check_within(string where, string name, longint unsigned seen,
-                                       longint unsigned low, longint unsigned high);
-    if (seen < low || seen > high)
-      fail($sformatf(
-           "%s: %s %0d in the completion record, expected %0d to %0d", where, name, seen, low, high
-           ));
-  endfunction
-
   // requests answered before the first RspAborted
   function automatic int unsigned carried_out(abort_case c);
     longint unsigned key;
@@ -613,14 +605,14 @@ module slp_test_repair_abort;
         least_blocks < 2)
       least_blocks = 2;
     most_blocks = (later_blocks == 0) ? ok_blocks : c.shape.residuals;
-    check_within(where, "blocks (word 6)", got.blocks, least_blocks, most_blocks);
+    tb_top.u_env.check_within(where, "blocks (word 6)", got.blocks, least_blocks, most_blocks);
 
     // counts of the requests carried out
-    check_within(where, "regular bins", got.regular_bins, prior.regular_bins, 32'hFFFF_FFFF);
-    check_within(where, "bypass bins", got.bypass_bins, prior.bypass_bins, 32'hFFFF_FFFF);
-    check_within(where, "terminate bins", got.term_bins, prior.term_bins, c.full.term_bins);
-    check_within(where, "stream bytes", got.stream_bytes, prior.stream_bytes, job.slice_len);
-    check_within(where, "error position", got.err_pos, prior.stream_bytes, job.slice_len);
+    tb_top.u_env.check_within(where, "regular bins", got.regular_bins, prior.regular_bins, 32'hFFFF_FFFF);
+    tb_top.u_env.check_within(where, "bypass bins", got.bypass_bins, prior.bypass_bins, 32'hFFFF_FFFF);
+    tb_top.u_env.check_within(where, "terminate bins", got.term_bins, prior.term_bins, c.full.term_bins);
+    tb_top.u_env.check_within(where, "stream bytes", got.stream_bytes, prior.stream_bytes, job.slice_len);
+    tb_top.u_env.check_within(where, "error position", got.err_pos, prior.stream_bytes, job.slice_len);
     check(got.cycles != 0, $sformatf("%s: a job that ran reports 0 cycles", where));
 
     // records

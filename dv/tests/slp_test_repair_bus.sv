@@ -684,16 +684,7 @@ module slp_test_repair_bus;
   // sub-block count unless aborted, since an aborted request returns no result. In
   // lockstep the parser holds every request until the response to the one before.
   task automatic play(slp_tb_job job, bit lockstep);
-    slp_syn_item_t item;
-    foreach (job.script.items[i]) begin
-      item.req = job.script.items[i].req;
-      item.rsp = job.model_result.rsp[i];
-      item.job_tag = job.tag();
-      item.index = i;
-      item.mode = (item.rsp.status == RspAborted) ? RspMustAbort : RspExact;
-      tb_top.u_syn.push(item);
-      if (lockstep) do @(negedge tb_top.clk_i); while (!tb_top.u_syn.idle());
-    end
+    tb_top.u_env.play_checked(job, job.model_result.rsp, lockstep);
   endtask
 
   // a count of the completion record between the model's at the last block answered

@@ -317,28 +317,11 @@ module slp_test_repair_order;
 
   // the failing job with every response checked, then a clean job
   task automatic submit_case(order_case c);
-    slp_syn_item_t item;
     tb_top.u_env.submit(c.job);
-    foreach (c.job.script.items[i]) begin
-      item.req = c.job.script.items[i].req;
-      item.rsp = c.job.model_result.rsp[i];
-      item.mode = (item.rsp.status == RspAborted) ? RspMustAbort : RspExact;
-      item.job_tag = c.job.tag();
-      item.index = i;
-      tb_top.u_syn.push(item);
-    end
+    tb_top.u_env.play_checked(c.job, c.job.model_result.rsp);
     cases.push_back(c);
     tb_top.u_env.submit(tb_top.u_env.make_job(gen().random_job()));
   endtask
-
-  function automatic void check_range(string where, string name, longint unsigned seen,
-                                      longint unsigned low, longint unsigned high);
-    if (low == high) tb_top.u_env.check_count(where, name, seen, low);
-    else if (seen < low || seen > high)
-      fail($sformatf(
-           "%s: %s %0d in the completion record, expected %0d to %0d", where, name, seen, low, high
-           ));
-  endfunction
 
   function automatic void check_case(order_case c);
     slp_tb_job job;
@@ -360,9 +343,9 @@ module slp_test_repair_order;
     end
     tb_top.u_env.check_count(where, "blocks", got.blocks, exp.blocks);
     tb_top.u_env.check_count(where, "terminate bins", got.term_bins, exp.term_bins);
-    check_range(where, "regular bins", got.regular_bins, c.low.regular_bins, c.high.regular_bins);
-    check_range(where, "bypass bins", got.bypass_bins, c.low.bypass_bins, c.high.bypass_bins);
-    check_range(where, "record bytes", got.record_bytes, c.low.record_bytes, c.high.record_bytes);
+    tb_top.u_env.check_within(where, "regular bins", got.regular_bins, c.low.regular_bins, c.high.regular_bins);
+    tb_top.u_env.check_within(where, "bypass bins", got.bypass_bins, c.low.bypass_bins, c.high.bypass_bins);
+    tb_top.u_env.check_within(where, "record bytes", got.record_bytes, c.low.record_bytes, c.high.record_bytes);
     check(got.cycles != 0, $sformatf("%s: a job that ran reports 0 cycles", where));
 
     // encoder words 1 and 2 trail the coded bins by the pipeline and are not judged

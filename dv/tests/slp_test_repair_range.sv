@@ -366,17 +366,9 @@ module slp_test_repair_range;
 
   // the failing job with every response checked, then a clean job
   task automatic submit_case(range_case c);
-    slp_syn_item_t item;
     if (c.quiet_set != 0) tb_top.u_mem.fill(c.quiet_set, SnapBytes, SetFill);
     tb_top.u_env.submit(c.job);
-    foreach (c.job.script.items[i]) begin
-      item.req = c.job.script.items[i].req;
-      item.rsp = c.job.model_result.rsp[i];
-      item.mode = (item.rsp.status == RspAborted) ? RspMustAbort : RspExact;
-      item.job_tag = c.job.tag();
-      item.index = i;
-      tb_top.u_syn.push(item);
-    end
+    tb_top.u_env.play_checked(c.job, c.job.model_result.rsp);
     cases.push_back(c);
     tb_top.u_env.submit(tb_top.u_env.make_job(gen().random_job()));
   endtask

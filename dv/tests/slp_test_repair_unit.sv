@@ -281,17 +281,8 @@ module slp_test_repair_unit;
 
   // every response checked, in lockstep each request held until the one before is answered
   task automatic play_case(unit_case c);
-    slp_syn_item_t item;
     tb_top.u_env.submit(c.job);
-    foreach (c.job.script.items[i]) begin
-      item.req = c.job.script.items[i].req;
-      item.rsp = c.rsp[i];
-      item.mode = (c.rsp[i].status == RspAborted) ? RspMustAbort : RspExact;
-      item.job_tag = c.job.tag();
-      item.index = i;
-      tb_top.u_syn.push(item);
-      if (c.lockstep) do @(negedge tb_top.clk_i); while (!tb_top.u_syn.idle());
-    end
+    tb_top.u_env.play_checked(c.job, c.rsp, c.lockstep);
     note($sformatf("job %0d: %s, %s", c.job.tag(), c.name, mode_name(c)));
     if ($test$plusargs("SHOW_REQUESTS"))
       foreach (c.job.script.items[i])
@@ -339,15 +330,6 @@ module slp_test_repair_unit;
     foreach (c.job.script.items[i])
     if (i >= c.charged && c.job.script.items[i].req.op == SynResidual) return 1;
     return 0;
-  endfunction
-
-  function automatic void check_within(string where, string name, longint unsigned seen,
-                                       longint unsigned low, longint unsigned high);
-    if (low == high) tb_top.u_env.check_count(where, name, seen, low);
-    else if (seen < low || seen > high)
-      fail($sformatf(
-           "%s: %s %0d in the completion record, expected %0d to %0d", where, name, seen, low, high
-           ));
   endfunction
 
   // The records of every block answered RspOk are the model's. Word 3 may also count
@@ -430,7 +412,7 @@ module slp_test_repair_unit;
       tb_top.u_env.check_count(where, "terminate bins", got.term_bins, want.term_bins);
       // after a record error word 3 can count beats that were read ahead
       if (c.reads_ahead)
-        check_within(where, "record bytes", got.record_bytes, want.record_bytes,
+        tb_top.u_env.check_within(where, "record bytes", got.record_bytes, want.record_bytes,
                      job.record_len);
       else tb_top.u_env.check_count(where, "record bytes", got.record_bytes, want.record_bytes);
     end else if (c.overflow) begin
@@ -447,8 +429,8 @@ module slp_test_repair_unit;
         head.record_capacity = 0;
         upper = tb_top.u_env.scratch.decode(head, job.slice_bytes);
       end
-      check_within(where, "terminate bins", got.term_bins, prior.term_bins, upper.term_bins);
-      check_within(where, "error position", got.err_pos, prior.stream_bytes, upper.stream_bytes);
+      tb_top.u_env.check_within(where, "terminate bins", got.term_bins, prior.term_bins, upper.term_bins);
+      tb_top.u_env.check_within(where, "error position", got.err_pos, prior.stream_bytes, upper.stream_bytes);
       check_dec_records(c, where);
     end else begin
       tb_top.u_env.check_count(where, "terminate bins", got.term_bins, want.term_bins);

@@ -357,27 +357,11 @@ module slp_test_repair_walk;
 
   // the failing job with every response checked, then a clean job
   task automatic submit_case(walk_case c);
-    slp_syn_item_t item;
     tb_top.u_env.submit(c.job);
-    foreach (c.job.script.items[i]) begin
-      item.req = c.job.script.items[i].req;
-      item.rsp = c.job.model_result.rsp[i];
-      item.mode = (item.rsp.status == RspAborted) ? RspMustAbort : RspExact;
-      item.job_tag = c.job.tag();
-      item.index = i;
-      tb_top.u_syn.push(item);
-    end
+    tb_top.u_env.play_checked(c.job, c.job.model_result.rsp);
     cases.push_back(c);
     tb_top.u_env.submit(tb_top.u_env.make_job(gen().random_job()));
   endtask
-
-  function automatic void check_within(string where, string name, longint unsigned seen,
-                                       longint unsigned low, longint unsigned high);
-    if (seen < low || seen > high)
-      fail($sformatf(
-           "%s: %s %0d in the completion record, expected %0d to %0d", where, name, seen, low, high
-           ));
-  endfunction
 
   // Completion record and records. A block answered RspOk has its records complete,
   // and word 3 counts them, plus the header slot and the sub-block beats of the
@@ -414,13 +398,13 @@ module slp_test_repair_walk;
 
     // an H.265 level range error is found at the last bin of its sub-block
     if (c.script.standard == StdHevc && res.err == ErrLevelRange)
-      check_within(where, "error position", got.err_pos, exp.err_pos, job.slice_len);
+      tb_top.u_env.check_within(where, "error position", got.err_pos, exp.err_pos, job.slice_len);
     else tb_top.u_env.check_count(where, "error position", got.err_pos, exp.err_pos);
 
     // every bin before the failing block was answered
-    check_within(where, "regular bins", got.regular_bins, c.prior.regular_bins, 32'hFFFF_FFFF);
-    check_within(where, "bypass bins", got.bypass_bins, c.prior.bypass_bins, 32'hFFFF_FFFF);
-    check_within(where, "stream bytes", got.stream_bytes, c.prior.stream_bytes, job.slice_len);
+    tb_top.u_env.check_within(where, "regular bins", got.regular_bins, c.prior.regular_bins, 32'hFFFF_FFFF);
+    tb_top.u_env.check_within(where, "bypass bins", got.bypass_bins, c.prior.bypass_bins, 32'hFFFF_FFFF);
+    tb_top.u_env.check_within(where, "stream bytes", got.stream_bytes, c.prior.stream_bytes, job.slice_len);
     check(got.cycles != 0, $sformatf("%s: a job that ran reports 0 cycles", where));
 
     most = res.record_bytes;

@@ -872,14 +872,19 @@ does not enable ends the job with ``ErrSnapshotInvalid`` and is answered
 snapshot buffer holds one set and is free again once every W beat of that
 set has been sent. In the decoder a snapshot that finds the buffer free is
 answered 37 cycles after its acceptance or 35 cycles after the response to
-the request before it, whichever is later. In the encoder it is answered 37
-cycles after its acceptance or at most 39 cycles after the response before
-it, whichever is later. The encoder answers a residual request once its last
-bin is issued, so its snapshot first waits for the engine to code the bins
-before it. Two snapshots at one point (a wavefront set and a
+the request before it, whichever is later. A decoder snapshot that finds the
+buffer free and is sent right behind the begin first waits for the job's
+initial offset to be checked, and is answered 39 or 40 cycles after the
+begin's response. In the encoder a snapshot that finds the buffer free is
+answered 37 cycles after its acceptance or at most 39 cycles after the
+response before it, or at most 40 when that request is a ``SynRaw``,
+whichever is later. The encoder answers a residual request once its last bin
+is issued, so its snapshot first waits for the engine to code the bins
+before it, and behind a ``SynRaw`` for the engine to finish the raw bits and
+any re-initialization. Two snapshots at one point (a wavefront set and a
 dependent-slice set after the second CTU of a row) hold the port for about
-90 cycles, because the second waits for the first set's W beats. Encoder
-and decoder otherwise behave alike.
+90 cycles, because the second waits for the first set's W beats. Encoder and
+decoder otherwise behave alike.
 
 A job whose descriptor sets ``INIT_SAVED`` reads its initial states from the
 init address through the initialization path of the table image (ID 1,

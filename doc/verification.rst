@@ -511,8 +511,11 @@ acceptance to its own response, so it includes any wait for earlier bins to
 be committed. For a snapshot that finds the buffer free it must not exceed
 36 cycles in the decoder and 39 in the encoder, which is what the
 specification's figures (37 cycles after acceptance, or 35 and at most 39
-after the previous response) give in this count. For two snapshots at one point the
-count runs to the second response and is printed only, because the
+after the previous response) give in this count. The pictures send every
+snapshot right behind a residual request, so the specification's later
+figures for a snapshot right behind a begin (decoder) or a ``SynRaw``
+(encoder) are not measured. For two snapshots at one point the count runs to
+the second response and is printed only, because the
 specification gives an approximate figure. The start of each job is printed
 as the cycles from the response that ended the job before it in the ring to
 its begin response, grouped by what it restores. The specification's restore

@@ -195,7 +195,7 @@ change after 779cf20 or d8648da were laid out on those commits
 | cover properties of the RTL and covergroup bins reached, both blocks | every one, or listed with its reason | 19 of 19 properties, 880 of 880 bins | `make coverage` |
 | read and write bursts in flight at most | exactly 8 | 8 and 8 in both builds | `make top` (tests `bursts_rd`, `bursts_wr`) |
 | stall causes and issue cycles against the measured job cycles | equal | equal in `perf_dec` (116,330 cycles) and `perf_enc` (81,642) | `make top` (tests `perf_dec`, `perf_enc`) |
-| syntax port hold of one snapshot, buffer free, from the later of the cycle after its acceptance and the response before it | none set | 35 (decoder), 39 (encoder) | `make top` (test `saved_wpp_dep`) |
+| syntax port hold of one snapshot, buffer free, sent right behind a residual request, from the later of the cycle after its acceptance and the response before it | none set | 35 (decoder), 39 (encoder) | `make top` (test `saved_wpp_dep`) |
 | worst setup slack at WC of the routed whole build, decoder and encoder | 0 ps or more at 3,000 ps | +193.5 ps and +348.1 ps | `make pnr` (`pnr-build-dec`, `pnr-build-enc`) |
 | worst hold slack at BC of the routed whole build, decoder and encoder, every output held 50 ps past the edge | 0 ps or more | +11.4 ps and +10.7 ps | `make pnr` |
 | unrouted nets and router DRC violations, both builds and all 14 units | none | none | `make pnr` |
@@ -283,7 +283,11 @@ its interface specification allows.
 - The encoder's snapshot waits for the engine to code every earlier bin,
   although only their context writes matter, so it is answered up to 39
   cycles after the previous response where the decoder takes 35
-  (`make build/tb/sim-enc/saved_wpp_dep.res`).
+  (`make build/tb/sim-enc/saved_wpp_dep.res`), and up to 40 behind a
+  `SynRaw`. A decoder snapshot sent right behind the begin waits for the
+  initial offset check and is answered 39 or 40 cycles after the begin's
+  response (`doc/interface.rst`, Saved context sets). No test measures these
+  two cases.
 - Coverage: one cover point of the test plan, two context writes naming one
   context in a cycle, is never reached, because the engine merges such a
   pair into one write. The `arith_wr` proof of `make formal` shows this for

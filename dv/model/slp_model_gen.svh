@@ -149,6 +149,36 @@ class slp_gen;
     return blk;
   endfunction
 
+  function int either_sign(int unsigned magnitude);
+    return chance(50) ? -int'(magnitude) : int'(magnitude);
+  endfunction
+
+  // a level of 1 to max_level, of either sign
+  function int signed_level(int unsigned max_level);
+    return either_sign(range(1, max_level));
+  endfunction
+
+  // Blocks with every coefficient nonzero. H.265: any scan of a 4x4 or 8x8 block, any
+  // chroma index of a 4x4 to 16x16 block.
+  function slp_block dense_hevc(int unsigned log2_size, int unsigned max_level,
+                                int unsigned blk_tag = 0);
+    slp_block blk;
+    blk = slp_block::hevc(log2_size, (log2_size <= 4) ? below(3) : 0,
+                          (log2_size <= 3) ? below(3) : 0, 0, blk_tag);
+    foreach (blk.coef[i]) blk.coef[i] = signed_level(max_level);
+    return blk;
+  endfunction
+
+  // H.264: luma block blk_idx of category cat, frame scan
+  function slp_block dense_avc(int unsigned cat, int unsigned blk_idx, int unsigned blk_tag,
+                               int unsigned max_level);
+    slp_block blk;
+    blk = slp_block::avc(cat, blk_idx, 0, blk_tag);
+    for (int unsigned i = 0; i < avc_max_coeff(cat); i++)
+    blk.coef[avc_slot(cat, 0, i)] = signed_level(max_level);
+    return blk;
+  endfunction
+
   function slp_std_e pick_standard();
     return chance(50) ? StdAvc : StdHevc;
   endfunction

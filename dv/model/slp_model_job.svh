@@ -172,6 +172,19 @@ class slp_job;
     return count;
   endfunction
 
+  // index of the request of residual block number block, or items.size() when the job
+  // has fewer blocks
+  function int unsigned residual_item(int unsigned block);
+    int unsigned seen;
+    seen = 0;
+    foreach (items[i]) begin
+      if (items[i].req.op != SynResidual) continue;
+      if (seen == block) return i;
+      seen++;
+    end
+    return items.size();
+  endfunction
+
   function slp_job copy();
     slp_job job;
     job = new(standard, init_type, slice_qp, tag);
@@ -189,6 +202,14 @@ class slp_job;
     job.cut_code = cut_code;
     foreach (items[i]) job.add(items[i].req, (items[i].blk == null) ? null : items[i].blk.copy());
     return job;
+  endfunction
+
+  // a copy of the job with its first count requests
+  function slp_job first_items(int unsigned count);
+    slp_job head;
+    head = copy();
+    while (head.items.size() > count) void'(head.items.pop_back());
+    return head;
   endfunction
 endclass
 

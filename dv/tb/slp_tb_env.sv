@@ -791,6 +791,57 @@ module slp_tb_env
            ));
   endfunction
 
+  // Word 3 and the record buffer of a job that failed. Word 3 counts the expected records,
+  // or also whole beats of the open block up to most bytes. The expected beats are
+  // written, and the buffer keeps its fill from word 3 through the guard beat behind the
+  // capacity.
+  function automatic void check_failed_records(string where, slp_tb_job job,
+                                               slp_beat_t expected[$], longint unsigned most);
+    slp_beat_t seen;
+    longint unsigned written;
+    longint unsigned exact;
+    int unsigned wrong;
+    string range_text;
+    string wrong_text;
+
+    written = job.got.record_bytes;
+    exact = BeatBytes * expected.size();
+    range_text = "";
+    if (most > exact) range_text = $sformatf(" to %0d in whole beats", most);
+    if (written != exact && (written % BeatBytes != 0 || written < exact || written > most))
+      fail($sformatf("%s: %0d record bytes in word 3, expected %0d%s", where, written, exact,
+                     range_text));
+
+    wrong = 0;
+    wrong_text = "";
+    foreach (expected[i]) begin
+      seen = tb_top.u_mem.read_beat(job.record_addr + BeatBytes * i);
+      if (seen === expected[i]) continue;
+      if (wrong == 0)
+        fail($sformatf(
+             "%s: record beat %0d of a block answered RspOk at %h: %h, expected %h",
+             where,
+             i,
+             job.record_addr + BeatBytes * i,
+             seen,
+             expected[i]
+             ));
+      wrong++;
+      if (wrong <= 6) wrong_text = {wrong_text, $sformatf(" %0d", i)};
+    end
+    if (wrong > 1)
+      fail($sformatf("%s: %0d of the %0d record beats of blocks answered RspOk are wrong (beats%s)",
+                     where, wrong, expected.size(), wrong_text));
+    for (int unsigned i = written / BeatBytes; i <= job.record_len / BeatBytes; i++) begin
+      seen = tb_top.u_mem.read_beat(job.record_addr + BeatBytes * i);
+      if (seen !== {BeatBytes{8'hEE}}) begin
+        fail($sformatf("%s: record beat %0d at %h written past the %0d bytes of word 3: %h", where,
+                       i, job.record_addr + BeatBytes * i, written, seen));
+        break;
+      end
+    end
+  endfunction
+
   // Every request of the job with its expected response, exact unless RspAborted, which
   // returns no result. In lockstep each request waits for the response before it.
   task automatic play_checked(slp_tb_job job, slp_syn_rsp_t rsp[$], bit lockstep = 0);

@@ -613,6 +613,19 @@ package slp_tb_pkg;
     ep_insert(coder.enc.data, job.zero_prefix, bytes);
   endfunction
 
+  // the beat index of every block header in a record stream
+  function automatic void record_headers(slp_beat_t beats[$], output int unsigned at[$]);
+    slp_rec_hdr_t hdr;
+    int unsigned  p;
+    at.delete();
+    p = 0;
+    while (p < beats.size()) begin
+      at.push_back(p);
+      hdr = slp_rec_hdr_t'(beats[p]);
+      p += 1 + SbBeats * hdr.sb_count;
+    end
+  endfunction
+
   // first differing contexts of two banks, for messages
   function automatic string bank_diff(slp_bank_t expected, slp_bank_t seen);
     string text;

@@ -116,6 +116,13 @@ module slp_test_repair_abort;
     return kinds_seen.exists(kind) ? kinds_seen[kind] : 0;
   endfunction
 
+  // jobs of one end kind that ended after the first block's done
+  function automatic int unsigned after_done_count(string kind);
+    return seen_count({kind, ": done, first block unanswered at the end, then RspOk"}) +
+        seen_count({kind, ": done, first block unanswered at the end, then RspAborted"}) +
+        seen_count({kind, ": first block answered before the end"});
+  endfunction
+
   // walk done pulses and W beats, seen at the top level
   longint unsigned walk_dones = 0;
   longint unsigned last_done_cycle = 0;
@@ -153,6 +160,16 @@ module slp_test_repair_abort;
 `endif
   endtask
 
+  // requests back to back, responses taken at once and timed, prompt memory
+  task automatic start_cases(output bit ok);
+    require_decoder(ok);
+    if (!ok) return;
+    syn_cfg = '{gap_pct: 0, gap_max: 0, rsp_ready_pct: 100};
+    tb_top.u_syn.record_times = 1;
+    mem_fixed_latency(MemLatency);
+    tb_top.u_env.start();
+  endtask
+
   // memory: prompt reads, record writes late and W beats accepted in part of the cycles
   function automatic void slow_writes();
     mem_fixed_latency(MemLatency);
@@ -162,30 +179,6 @@ module slp_test_repair_abort;
   endfunction
 
   // block builders
-  function automatic int signed signed_level(int unsigned max_level);
-    int signed level;
-    level = int'(gen().range(1, max_level));
-    return gen().chance(50) ? -level : level;
-  endfunction
-
-  function automatic slp_block dense_hevc_block(int unsigned log2_size, int unsigned max_level,
-                                                int unsigned blk_tag);
-    slp_block blk;
-    blk = slp_block::hevc(log2_size, (log2_size <= 4) ? gen().below(3) : 0,
-                          (log2_size <= 3) ? gen().below(3) : 0, 0, blk_tag);
-    foreach (blk.coef[i]) blk.coef[i] = signed_level(max_level);
-    return blk;
-  endfunction
-
-  function automatic slp_block dense_avc_block(int unsigned blk_idx, int unsigned tag,
-                                               int unsigned max_level);
-    slp_block blk;
-    blk = slp_block::avc(2, blk_idx, 0, tag);
-    for (int unsigned i = 0; i < avc_max_coeff(2); i++)
-    blk.coef[avc_slot(2, 0, i)] = signed_level(max_level);
-    return blk;
-  endfunction
-
   // requests after the blocks: regular bins, a bypass group and an end_of_slice_flag of 0
   function automatic void add_tail(slp_job script, int unsigned ctx);
     script.add_regular(ctx, gen().chance(50));
@@ -199,8 +192,8 @@ module slp_test_repair_abort;
     slp_job script;
     script = new(StdHevc, gen().range(0, 2), gen().range(20, 40));
     script.add_begin();
-    script.add_residual(dense_hevc_block(first_log2, 40, 0));
-    script.add_residual(dense_hevc_block(next_log2, gen().range(8, 40), 1));
+    script.add_residual(gen().dense_hevc(first_log2, 40, 0));
+    script.add_residual(gen().dense_hevc(next_log2, gen().range(8, 40), 1));
     add_tail(script, HevcSplitCu);
     script.add_terminate(TermEndOfSlice, 1);
     return script;
@@ -220,21 +213,10 @@ module slp_test_repair_abort;
     unit.cbp = 6'(1 << quad);
     script.add_unit(unit);
     for (int unsigned b = 0; b < 4; b++)
-    script.add_residual(dense_avc_block(4 * quad + b, b, (b == 0) ? 40 : gen().range(8, 40)));
+    script.add_residual(gen().dense_avc(2, 4 * quad + b, b, (b == 0) ? 40 : gen().range(8, 40)));
     add_tail(script, AvcMbTypeI);
     script.add_terminate(TermEndOfSlice, 1);
     return script;
-  endfunction
-
-  function automatic int unsigned residual_at(slp_job script, int unsigned block);
-    int unsigned seen;
-    seen = 0;
-    foreach (script.items[i]) begin
-      if (script.items[i].req.op != SynResidual) continue;
-      if (seen == block) return i;
-      seen++;
-    end
-    return script.items.size();
   endfunction
 
   function automatic int unsigned residuals_in(slp_job script, int unsigned from,
@@ -250,12 +232,9 @@ module slp_test_repair_abort;
   function automatic slp_result decode_first(slp_job script, byte unsigned bytes[$],
                                              int unsigned count);
     slp_job head;
-    head = script.copy();
-    head.items.delete();
+    head = script.first_items(count);
     head.record_capacity = 0;
     head.cut_code = ErrHostAbort;
-    for (int unsigned i = 0; i < count && i < script.items.size(); i++)
-    head.add(script.items[i].req, script.items[i].blk);
     return tb_top.u_env.scratch.decode(head, bytes);
   endfunction
 
@@ -277,7 +256,7 @@ module slp_test_repair_abort;
     end
     tb_top.u_env.tag_script(shape.whole);
     tb_top.u_env.bytes_of(shape.whole, shape.bytes);
-    shape.first_index = residual_at(shape.whole, 0);
+    shape.first_index = shape.whole.residual_item(0);
     head = decode_first(shape.whole, shape.bytes, shape.first_index + 1);
     check(head.blocks.size() == 1 && head.rsp[shape.first_index].status == RspOk, $sformatf(
           "test construction: %s: the first block decodes to %s", shape.name, err_name(head.err)));
@@ -714,12 +693,8 @@ module slp_test_repair_abort;
     slp_std_e standard;
     bit ok;
 
-    require_decoder(ok);
+    start_cases(ok);
     if (!ok) return;
-    syn_cfg = '{gap_pct: 0, gap_max: 0, rsp_ready_pct: 100};
-    tb_top.u_syn.record_times = 1;
-    mem_fixed_latency(MemLatency);
-    tb_top.u_env.start();
 
     for (int unsigned s = 0; s < 2; s++) begin
       standard = (s == 0) ? StdHevc : StdAvc;
@@ -748,13 +723,9 @@ module slp_test_repair_abort;
     end
 
     foreach (kinds_seen[k]) note($sformatf("cover: %0d jobs: %s", kinds_seen[k], k));
-    check(seen_count("EndHostAbort: done, first block unanswered at the end, then RspOk") +
-          seen_count("EndHostAbort: done, first block unanswered at the end, then RspAborted") +
-          seen_count("EndHostAbort: first block answered before the end") >= 20,
+    check(after_done_count("EndHostAbort") >= 20,
           "test construction: fewer than 20 host aborts after the first block's done");
-    check(seen_count("EndReadError: done, first block unanswered at the end, then RspOk") +
-          seen_count("EndReadError: done, first block unanswered at the end, then RspAborted") +
-          seen_count("EndReadError: first block answered before the end") >= 8,
+    check(after_done_count("EndReadError") >= 8,
           "test construction: fewer than 8 read errors after the first block's done");
   endtask
 
@@ -785,12 +756,8 @@ module slp_test_repair_abort;
     slp_std_e standard;
     bit ok;
 
-    require_decoder(ok);
+    start_cases(ok);
     if (!ok) return;
-    syn_cfg = '{gap_pct: 0, gap_max: 0, rsp_ready_pct: 100};
-    tb_top.u_syn.record_times = 1;
-    mem_fixed_latency(MemLatency);
-    tb_top.u_env.start();
 
     for (int unsigned s = 0; s < 2; s++) begin
       standard = (s == 0) ? StdHevc : StdAvc;
@@ -802,9 +769,7 @@ module slp_test_repair_abort;
     end
 
     foreach (kinds_seen[k]) note($sformatf("cover: %0d jobs: %s", kinds_seen[k], k));
-    check(seen_count("EndBusTimeout: done, first block unanswered at the end, then RspOk") +
-          seen_count("EndBusTimeout: done, first block unanswered at the end, then RspAborted") +
-          seen_count("EndBusTimeout: first block answered before the end") >= 8,
+    check(after_done_count("EndBusTimeout") >= 8,
           "test construction: fewer than 8 bus time-outs after the first block's done");
   endtask
 
@@ -907,12 +872,8 @@ module slp_test_repair_abort;
     slp_std_e standard;
     bit ok;
 
-    require_decoder(ok);
+    start_cases(ok);
     if (!ok) return;
-    syn_cfg = '{gap_pct: 0, gap_max: 0, rsp_ready_pct: 100};
-    tb_top.u_syn.record_times = 1;
-    mem_fixed_latency(MemLatency);
-    tb_top.u_env.start();
 
     for (int unsigned s = 0; s < 2; s++) begin
       standard = (s == 0) ? StdHevc : StdAvc;

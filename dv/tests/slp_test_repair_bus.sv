@@ -691,12 +691,6 @@ module slp_test_repair_bus;
   // RspOk and its count for the whole failing block (or, with requests streamed, for
   // the whole job without a capacity), because the engine may find the overflow
   // before the block's last bin and may have begun the next request
-  function automatic void check_between(string where, string name, longint unsigned seen,
-                                        longint unsigned low, longint unsigned high);
-    check(seen >= low && seen <= high, $sformatf(
-          "%s: %s %0d in the completion record, expected %0d to %0d", where, name, seen, low, high));
-  endfunction
-
   // Checks of a decoder job whose records overflow, from the model: the response of
   // every request (played exact), the code and flags, the block count, word 3 and the
   // records of every block answered RspOk, and the other counts within bounds.
@@ -706,9 +700,7 @@ module slp_test_repair_bus;
     slp_result prior;
     slp_result upper;
     slp_result exp;
-    slp_beat_t seen;
     string where;
-    int unsigned written;
 
     where = $sformatf("job %0d (capacity %0d, %s)", job.tag(), job.record_len,
                       lockstep ? "lockstep" : "streamed");
@@ -724,8 +716,7 @@ module slp_test_repair_bus;
     end
 
     // the model at the request that failed, and its bound above
-    cut = job.script.copy();
-    while (cut.items.size() > exp.err_item) void'(cut.items.pop_back());
+    cut = job.script.first_items(exp.err_item);
     cut.record_capacity = 0;
     prior = tb_top.u_env.scratch.decode(cut, job.slice_bytes);
     if (lockstep) begin
@@ -737,47 +728,20 @@ module slp_test_repair_bus;
     end
 
     tb_top.u_env.check_count(where, "blocks", job.got.blocks, exp.block_count);
-    check_between(where, "regular bins", job.got.regular_bins, prior.regular_bins,
-                  upper.regular_bins);
-    check_between(where, "bypass bins", job.got.bypass_bins, prior.bypass_bins, upper.bypass_bins);
-    check_between(where, "terminate bins", job.got.term_bins, prior.term_bins, upper.term_bins);
-    check_between(where, "stream bytes", job.got.stream_bytes, prior.stream_bytes,
-                  upper.stream_bytes);
-    check_between(where, "error position", job.got.err_pos, prior.stream_bytes,
-                  upper.stream_bytes);
+    tb_top.u_env.check_within(where, "regular bins", job.got.regular_bins,
+                              prior.regular_bins, upper.regular_bins);
+    tb_top.u_env.check_within(where, "bypass bins", job.got.bypass_bins, prior.bypass_bins,
+                              upper.bypass_bins);
+    tb_top.u_env.check_within(where, "terminate bins", job.got.term_bins, prior.term_bins,
+                              upper.term_bins);
+    tb_top.u_env.check_within(where, "stream bytes", job.got.stream_bytes,
+                              prior.stream_bytes, upper.stream_bytes);
+    tb_top.u_env.check_within(where, "error position", job.got.err_pos, prior.stream_bytes,
+                              upper.stream_bytes);
 
     // word 3 counts the answered blocks, or also a header slot and the sub-block beats
     // of the open block, within the capacity
-    written = job.got.record_bytes;
-    check(written == exp.record_bytes || (written > exp.record_bytes &&
-          written <= job.record_len && written % BeatBytes == 0), $sformatf(
-          "%s: %0d record bytes in the completion record, expected %0d, or more up to the capacity with the open block",
-          where,
-          written,
-          exp.record_bytes
-          ));
-    foreach (exp.records[i]) begin
-      seen = tb_top.u_mem.read_beat(job.record_addr + BeatBytes * i);
-      if (seen !== exp.records[i]) begin
-        fail($sformatf(
-             "%s: record beat %0d of an answered block at %h: %h, expected %h",
-             where,
-             i,
-             job.record_addr + BeatBytes * i,
-             seen,
-             exp.records[i]
-             ));
-        return;
-      end
-    end
-    for (int unsigned i = written / BeatBytes; i < job.record_len / BeatBytes + 1; i++) begin
-      seen = tb_top.u_mem.read_beat(job.record_addr + BeatBytes * i);
-      if (seen !== {BeatBytes{8'hEE}}) begin
-        fail($sformatf("%s: record beat %0d written past the %0d bytes counted: %h", where, i,
-                       written, seen));
-        return;
-      end
-    end
+    tb_top.u_env.check_failed_records(where, job, exp.records, job.record_len);
   endfunction
 
   // one decoder job at a record capacity, played in lockstep or streamed

@@ -250,29 +250,14 @@ module slp_test_repair_order;
     return c;
   endfunction
 
-  function automatic int unsigned residual_index(slp_job script, int unsigned block);
-    int unsigned seen;
-    seen = 0;
-    foreach (script.items[i]) begin
-      if (script.items[i].req.op != SynResidual) continue;
-      if (seen == block) return i;
-      seen++;
-    end
-    return 0;
-  endfunction
-
   // the clean script coded up to its residual request number block, without or with it
   function automatic slp_job_stats_t coded_to(slp_job whole, int unsigned block, bit with_block);
     slp_job prefix;
     slp_model bound;
     slp_result res;
-    int unsigned last;
-    prefix = whole.copy();
-    prefix.items.delete();
+    prefix = whole.first_items(whole.residual_item(block) + with_block);
     prefix.cut_code = ErrNone;
     prefix.slice_capacity = 0;
-    last = residual_index(whole, block) + with_block;
-    for (int unsigned i = 0; i < last; i++) prefix.add(whole.items[i].req, whole.items[i].blk);
     bound = new();
     res   = bound.encode(prefix);
     return res.stats();
@@ -451,18 +436,6 @@ module slp_test_repair_order;
     return script;
   endfunction
 
-  function automatic void header_beats(slp_beat_t beats[$], output int unsigned at[$]);
-    slp_rec_hdr_t hdr;
-    int unsigned  p;
-    at.delete();
-    p = 0;
-    while (p < beats.size()) begin
-      at.push_back(p);
-      hdr = slp_rec_hdr_t'(beats[p]);
-      p += 1 + SbBeats * hdr.sb_count;
-    end
-  endfunction
-
   // four 32x32 blocks; the fourth record has a bad marker or is missing
   task automatic order_record_cut();
     slp_job whole;
@@ -480,7 +453,7 @@ module slp_test_repair_order;
       whole = block_script(4, 1);
       cut   = whole.copy();
       whole.records(beats);
-      header_beats(beats, at);
+      record_headers(beats, at);
       if (variant == 0) begin
         hdr = slp_rec_hdr_t'(beats[at[3]]);
         hdr.magic = 4'hC;
@@ -514,7 +487,7 @@ module slp_test_repair_order;
       whole = block_script(6, 0);
       cut   = whole.copy();
       whole.records(beats);
-      header_beats(beats, at);
+      record_headers(beats, at);
       beats[at[2]+1] = '0;
       beats[at[2]+2] = '0;
       c = record_case($sformatf("third sub-block empty (%0d)", rep), whole, cut, beats, 2);
@@ -593,7 +566,7 @@ module slp_test_repair_order;
     end
     tb_top.u_env.tag_script(whole);
     whole.records(beats);
-    header_beats(beats, at);
+    record_headers(beats, at);
 
     // blocks the fault can apply to
     foreach (at[b]) begin
@@ -603,7 +576,7 @@ module slp_test_repair_order;
         FaultUnderrun: if (at[b] + length > 1) blocks.push_back(b);
         FaultEmpty: if (hdr.sb_count != 0) blocks.push_back(b);
         FaultParity: begin
-          hidden_signs(whole.items[residual_index(whole, b)].blk, positions);
+          hidden_signs(whole.items[whole.residual_item(b)].blk, positions);
           if (positions.size() != 0) blocks.push_back(b);
         end
         default: blocks.push_back(b);
@@ -632,7 +605,7 @@ module slp_test_repair_order;
         beats[pos+1] = '0;
       end
       default: begin
-        blk = cut.items[residual_index(cut, block)].blk;
+        blk = cut.items[cut.residual_item(block)].blk;
         hidden_signs(blk, positions);
         pos = positions[gen().below(positions.size())];
         blk.coef[pos] = -blk.coef[pos];

@@ -225,17 +225,6 @@ module slp_test_repair_range;
     return floor;
   endfunction
 
-  function automatic int unsigned residual_item(slp_job script, int unsigned block);
-    int unsigned seen;
-    seen = 0;
-    foreach (script.items[i]) begin
-      if (script.items[i].req.op != SynResidual) continue;
-      if (seen == block) return i;
-      seen++;
-    end
-    return 0;
-  endfunction
-
   // escaped bytes that hold the first bits rbsp bits of a slice
   function automatic int unsigned bytes_for(slp_job script, byte unsigned bytes[$],
                                             int unsigned bits);
@@ -269,7 +258,7 @@ module slp_test_repair_range;
     if (res.err_block != int'(block)) return null;
     info = new();
     info.block = block;
-    info.item = residual_item(script, block);
+    info.item = script.residual_item(block);
     info.at = at;
     info.model_err = res.err;
     info.fail_bit = res.err_bit;
@@ -418,10 +407,8 @@ module slp_test_repair_range;
     slp_result res;
     slp_cmpl_t got;
     slp_cmpl_t exp;
-    slp_beat_t seen;
     byte unsigned set_bytes[$];
     string where;
-    int unsigned shown;
     int unsigned errors_before;
 
     job   = c.job;
@@ -440,45 +427,7 @@ module slp_test_repair_range;
                      exp.code), exp.flags[4:0]));
     tb_top.u_env.check_count(where, "error position", got.err_pos, c.err_pos);
     tb_top.u_env.check_count(where, "blocks", got.blocks, res.block_count);
-    if (got.record_bytes < res.record_bytes || got.record_bytes > res.record_bytes + c.open_bytes ||
-        got.record_bytes % BeatBytes != 0)
-      fail($sformatf(
-           "%s: record bytes %0d in the completion record, expected %0d, or up to %0d with the failing block's beats",
-           where,
-           got.record_bytes,
-           res.record_bytes,
-           res.record_bytes + c.open_bytes
-           ));
-
-    shown = 0;
-    foreach (res.records[i]) begin
-      seen = tb_top.u_mem.read_beat(job.record_addr + BeatBytes * i);
-      if (seen !== res.records[i] && shown < 3) begin
-        fail($sformatf(
-             "%s: record beat %0d at %h: %h, expected %h",
-             where,
-             i,
-             job.record_addr + BeatBytes * i,
-             seen,
-             res.records[i]
-             ));
-        shown++;
-      end
-    end
-    for (int unsigned i = got.record_bytes / BeatBytes; i < job.record_len / BeatBytes; i++) begin
-      seen = tb_top.u_mem.read_beat(job.record_addr + BeatBytes * i);
-      if (seen !== {BeatBytes{8'hEE}}) begin
-        fail($sformatf(
-             "%s: record beat %0d at %h written past word 3 (%0d bytes): %h",
-             where,
-             i,
-             job.record_addr + BeatBytes * i,
-             got.record_bytes,
-             seen
-             ));
-        break;
-      end
-    end
+    tb_top.u_env.check_failed_records(where, job, res.records, res.record_bytes + c.open_bytes);
 
     tb_top.u_env.host.check_sets(job, exp);
     if (c.quiet_set != 0) begin
@@ -520,10 +469,6 @@ module slp_test_repair_range;
     int unsigned scan_idx;
     scan_idx = (log2_size <= 3) ? gen().below(3) : 0;
     return gen().hevc_block(log2_size, 0, scan_idx, 0, sign_hiding, qp, blk_tag);
-  endfunction
-
-  function automatic int signed_level(int unsigned magnitude);
-    return gen().chance(50) ? -int'(magnitude) : int'(magnitude);
   endfunction
 
   // one of two names, without the padding that some simulators give a conditional string
@@ -631,7 +576,7 @@ module slp_test_repair_range;
       end
       blk = any_hevc_block(gen().range(2, 5), script.sign_hiding, gen().range(16, 30), lead);
       at  = spot(blk, 0, lowest ? 0 : gen().below(16));
-      blk.coef[at] = signed_level(gen().range(RangeMin, RangeMax));
+      blk.coef[at] = gen().either_sign(gen().range(RangeMin, RangeMax));
       if (script.sign_hiding) hevc_apply_sign_hiding(blk);
       script.add_regular(HevcCbfLuma, 1);
       script.add_residual(blk);
@@ -690,7 +635,7 @@ module slp_test_repair_range;
       sb = middle_sub_block(blk);
       if (sb < 0) continue;
       at = spot(blk, sb, gen().below(16));
-      blk.coef[at] = signed_level(gen().range(RangeMin, RangeMax));
+      blk.coef[at] = gen().either_sign(gen().range(RangeMin, RangeMax));
 
       // the next listed sub-block in decoding order
       next_sb = sb - 1;
@@ -699,7 +644,7 @@ module slp_test_repair_range;
       if (long_prefix) begin
         // its first level in decoding order, read with cRiceParam 0
         second = spot(blk, next_sb, 15);
-        blk.coef[second] = signed_level(EscapeLong);
+        blk.coef[second] = gen().either_sign(EscapeLong);
       end
       if (script.sign_hiding) hevc_apply_sign_hiding(blk);
       script.add_regular(HevcCbfLuma, 1);
@@ -751,9 +696,9 @@ module slp_test_repair_range;
 
       // levels of 4 to 40 everywhere, the faulty one early in decoding order
       sub_block_positions(blk, 0, where);
-      foreach (where[i]) blk.coef[where[i]] = signed_level(gen().range(4, 40));
+      foreach (where[i]) blk.coef[where[i]] = gen().either_sign(gen().range(4, 40));
       at = where[gen().range(0, 9)];
-      blk.coef[at] = signed_level(gen().range(RangeMin, RangeMax));
+      blk.coef[at] = gen().either_sign(gen().range(RangeMin, RangeMax));
       if (script.sign_hiding) hevc_apply_sign_hiding(blk);
       script.add_regular(HevcCbfLuma, 1);
       script.add_residual(blk);
@@ -798,7 +743,7 @@ module slp_test_repair_range;
           blk = any_hevc_block(gen().range(2, 4), script.sign_hiding, 22, b);
           if (b == block) begin
             at = spot(blk, 0, 0);
-            blk.coef[at] = signed_level(EscapeLong);
+            blk.coef[at] = gen().either_sign(EscapeLong);
             if (script.sign_hiding) hevc_apply_sign_hiding(blk);
           end
           script.add_residual(blk);
@@ -819,7 +764,7 @@ module slp_test_repair_range;
           if (b == block) begin
             // scan position 0, the last level decoded
             at = avc_slot(2, 0, 0);
-            blk.coef[at] = signed_level(AvcEscapeLong);
+            blk.coef[at] = gen().either_sign(AvcEscapeLong);
           end
           script.add_residual(blk);
         end
@@ -868,7 +813,7 @@ module slp_test_repair_range;
         blk = gen().avc_block(2, b, 0, b, 0);
         if (b == block) begin
           at = avc_slot(2, 0, last ? 0 : gen().below(16));
-          level = gen().chance(30) ? 32768 : signed_level(gen().range(32769, 32781));
+          level = gen().chance(30) ? 32768 : gen().either_sign(gen().range(32769, 32781));
           blk.coef[at] = level;
         end
         script.add_residual(blk);
@@ -931,13 +876,13 @@ module slp_test_repair_range;
     blocks = script.block_count();
     if (blocks == 0) return null;
     block = gen().below(blocks);
-    blk = script.items[residual_item(script, block)].blk;
+    blk = script.items[script.residual_item(block)].blk;
     at = gen().below(blk.coef.size());
     case (gen().below(10))
       0, 1: level = 32768;
-      8: level = signed_level(gen().range(RangeMax + 1, 40_000));
-      9: level = signed_level(gen().range(40_000, 300_000));
-      default: level = signed_level(gen().range(RangeMin, RangeMax));
+      8: level = gen().either_sign(gen().range(RangeMax + 1, 40_000));
+      9: level = gen().either_sign(gen().range(40_000, 300_000));
+      default: level = gen().either_sign(gen().range(RangeMin, RangeMax));
     endcase
     blk.coef[at] = level;
     if (script.sign_hiding) hevc_apply_sign_hiding(blk);

@@ -338,44 +338,10 @@ module slp_test_repair_unit;
   function automatic void check_dec_records(unit_case c, string where);
     slp_tb_job job;
     slp_result exp;
-    slp_beat_t seen;
-    int unsigned written;
-
     job = c.job;
     exp = job.model_result;
-    written = job.got.record_bytes;
-    if (open_block(c))
-      check(written == exp.record_bytes || (written > exp.record_bytes &&
-            written <= job.record_len && written % BeatBytes == 0), $sformatf(
-            "%s: %0d record bytes in the completion record, expected %0d, or more up to the capacity with an open block",
-            where,
-            written,
-            exp.record_bytes
-            ));
-    else tb_top.u_env.check_count(where, "record bytes", written, exp.record_bytes);
-
-    foreach (exp.records[i]) begin
-      seen = tb_top.u_mem.read_beat(job.record_addr + BeatBytes * i);
-      if (seen !== exp.records[i]) begin
-        fail($sformatf(
-             "%s: record beat %0d of an answered block at %h: %h, expected %h",
-             where,
-             i,
-             job.record_addr + BeatBytes * i,
-             seen,
-             exp.records[i]
-             ));
-        return;
-      end
-    end
-    for (int unsigned i = written / BeatBytes; i < job.record_len / BeatBytes + 1; i++) begin
-      seen = tb_top.u_mem.read_beat(job.record_addr + BeatBytes * i);
-      if (seen !== {BeatBytes{8'hEE}}) begin
-        fail($sformatf("%s: record beat %0d written past the %0d bytes counted: %h", where, i,
-                       written, seen));
-        return;
-      end
-    end
+    tb_top.u_env.check_failed_records(where, job, exp.records,
+                                      open_block(c) ? job.record_len : exp.record_bytes);
   endfunction
 
   // A failed job: code and flags, word 6, word 1 where the specification fixes it,
@@ -418,8 +384,7 @@ module slp_test_repair_unit;
     end else if (c.overflow) begin
       // the overflow can be found before the block's last bin, and with requests
       // streamed the engine may have begun later ones
-      head = job.script.copy();
-      while (head.items.size() > exp.err_item) void'(head.items.pop_back());
+      head = job.script.first_items(exp.err_item);
       head.record_capacity = 0;
       prior = tb_top.u_env.scratch.decode(head, job.slice_bytes);
       if (c.lockstep) begin
@@ -656,8 +621,7 @@ module slp_test_repair_unit;
                                        output byte unsigned bytes[$]);
     slp_job head;
     byte unsigned tail[$];
-    head = script.copy();
-    while (head.items.size() > raw_at + 1) void'(head.items.pop_back());
+    head = script.first_items(raw_at + 1);
     raw_encode(head, bytes);
     offset_bytes(offset, tail);
     repeat (2) tail.push_back(8'(gen().range(4, 255)));
@@ -835,18 +799,6 @@ module slp_test_repair_unit;
     return c;
   endfunction
 
-  function automatic void header_beats(slp_beat_t beats[$], output int unsigned at[$]);
-    slp_rec_hdr_t hdr;
-    int unsigned  p;
-    at.delete();
-    p = 0;
-    while (p < beats.size()) begin
-      at.push_back(p);
-      hdr = slp_rec_hdr_t'(beats[p]);
-      p += 1 + SbBeats * hdr.sb_count;
-    end
-  endfunction
-
   // A fault in the record of block number nb: the stream ends before its header (0), its
   // first sub-block holds only zeros (1) or a header field is wrong (2). Returns 0 when
   // the block cannot take the fault.
@@ -854,7 +806,7 @@ module slp_test_repair_unit;
                                       input int unsigned kind, output string detail);
     int unsigned heads[$];
     slp_rec_hdr_t hdr;
-    header_beats(beats, heads);
+    record_headers(beats, heads);
     hdr = slp_rec_hdr_t'(beats[heads[nb]]);
     case (kind)
       0: begin

@@ -103,21 +103,6 @@ module slp_test_repair_walk;
   endfunction
 
   // block builders
-  function automatic int signed signed_level(int unsigned max_level);
-    int signed level;
-    level = int'(gen().range(1, max_level));
-    return gen().chance(50) ? -level : level;
-  endfunction
-
-  function automatic slp_block dense_hevc(int unsigned log2_size, int unsigned max_level,
-                                          int unsigned blk_tag);
-    slp_block blk;
-    blk = slp_block::hevc(log2_size, (log2_size <= 4) ? gen().below(3) : 0,
-                          (log2_size <= 3) ? gen().below(3) : 0, 0, blk_tag);
-    foreach (blk.coef[i]) blk.coef[i] = signed_level(max_level);
-    return blk;
-  endfunction
-
   // a 32x32 block that lists count sub-blocks, each with its first coefficient set
   function automatic slp_block few_hevc(int unsigned count, int unsigned blk_tag);
     slp_block blk;
@@ -131,7 +116,7 @@ module slp_test_repair_walk;
       picked[sb] = 1;
       for (int unsigned k = 0; k < 16; k++)
       if (k == 0 || gen().chance(30)) blk.set((sb % 8) * 4 + k % 4, (sb / 8) * 4 + k / 4,
-                                               signed_level(20));
+                                               gen().signed_level(20));
     end
     return blk;
   endfunction
@@ -139,14 +124,11 @@ module slp_test_repair_walk;
   function automatic slp_block first_block(first_e kind);
     slp_block blk;
     case (kind)
-      FirstDense32: begin
-        blk = slp_block::hevc(5, 0, 0, 0, 0);
-        foreach (blk.coef[i]) blk.coef[i] = signed_level(40);
-      end
+      FirstDense32: blk = gen().dense_hevc(5, 40, 0);
       FirstFew32: blk = few_hevc(gen().range(2, 4), 0);
       FirstMany32: blk = gen().hevc_block(5, 0, 0, 0, 0, gen().range(4, 12), 0);
-      FirstDense16: blk = dense_hevc(4, 30, 0);
-      default: blk = dense_hevc(3, 30, 0);
+      FirstDense16: blk = gen().dense_hevc(4, 30, 0);
+      default: blk = gen().dense_hevc(3, 30, 0);
     endcase
     return blk;
   endfunction
@@ -165,32 +147,21 @@ module slp_test_repair_walk;
         in_scan[p] % 4;
   endfunction
 
-  function automatic int signed either_sign(int unsigned magnitude);
-    return gen().chance(50) ? -int'(magnitude) : int'(magnitude);
-  endfunction
-
   // The next block is dense, so the bins of its first sub-block need more than the
   // bits that a cut one byte after the first block leaves. Its remaining levels are
   // read from the final scan position down. With a long escape the first has a
   // prefix past the limit, and with a level out of range the fifth is out of range.
   function automatic slp_block next_hevc(int unsigned log2_size, fault_e fault);
     slp_block blk;
-    blk = dense_hevc(log2_size, gen().range(8, 40), 1);
+    blk = gen().dense_hevc(log2_size, gen().range(8, 40), 1);
     if (fault == LongEscape)
-      blk.coef[last_scan_pos(blk)] = either_sign(gen().range(EscapeMin, EscapeMax));
+      blk.coef[last_scan_pos(blk)] = gen().either_sign(gen().range(EscapeMin, EscapeMax));
     if (fault == LevelOverRange) begin
-      for (int unsigned p = 12; p <= 15; p++) blk.coef[last_scan_pos(blk, p)] = either_sign(RangeRamp);
-      blk.coef[last_scan_pos(blk, 11)] = either_sign(gen().range(HevcOverMin, HevcOverMax));
+      for (int unsigned p = 12; p <= 15; p++)
+      blk.coef[last_scan_pos(blk, p)] = gen().either_sign(RangeRamp);
+      blk.coef[last_scan_pos(blk, 11)] =
+          gen().either_sign(gen().range(HevcOverMin, HevcOverMax));
     end
-    return blk;
-  endfunction
-
-  function automatic slp_block dense_avc(int unsigned cat, int unsigned blk_idx, int unsigned tag,
-                                         int unsigned max_level);
-    slp_block blk;
-    blk = slp_block::avc(cat, blk_idx, 0, tag);
-    for (int unsigned i = 0; i < avc_max_coeff(cat); i++)
-    blk.coef[avc_slot(cat, 0, i)] = signed_level(max_level);
     return blk;
   endfunction
 
@@ -229,41 +200,29 @@ module slp_test_repair_walk;
     end
     script.add_unit(unit);
     if (dc_first) begin
-      script.add_residual(dense_avc(0, 0, 0, 40));
-      next = dense_avc(1, 0, 1, gen().range(8, 40));
+      script.add_residual(gen().dense_avc(0, 0, 0, 40));
+      next = gen().dense_avc(1, 0, 1, gen().range(8, 40));
     end else begin
-      script.add_residual(dense_avc(2, 4 * quad, 0, 40));
-      next = dense_avc(2, 4 * quad + 1, 1, gen().range(8, 40));
+      script.add_residual(gen().dense_avc(2, 4 * quad, 0, 40));
+      next = gen().dense_avc(2, 4 * quad + 1, 1, gen().range(8, 40));
     end
     last = avc_slot(next.cat, 0, avc_max_coeff(next.cat) - 1);
-    if (fault == LongEscape) next.coef[last] = either_sign(gen().range(EscapeMin, EscapeMax));
-    if (fault == LevelOverRange) next.coef[last] = either_sign(gen().range(AvcOverMin, AvcOverMax));
+    if (fault == LongEscape)
+      next.coef[last] = gen().either_sign(gen().range(EscapeMin, EscapeMax));
+    if (fault == LevelOverRange)
+      next.coef[last] = gen().either_sign(gen().range(AvcOverMin, AvcOverMax));
     script.add_residual(next);
     script.add_regular(AvcMbTypeI, gen().chance(50));
     script.add_terminate(TermEndOfSlice, 1);
     return script;
   endfunction
 
-  function automatic int unsigned residual_index(slp_job script, int unsigned block);
-    int unsigned seen;
-    seen = 0;
-    foreach (script.items[i]) begin
-      if (script.items[i].req.op != SynResidual) continue;
-      if (seen == block) return i;
-      seen++;
-    end
-    return script.items.size();
-  endfunction
-
   // the script's requests before index, as the model decodes them from bytes
   function automatic slp_result decode_before(slp_job script, byte unsigned bytes[$],
                                               int unsigned index);
     slp_job head;
-    head = script.copy();
-    head.items.delete();
+    head = script.first_items(index);
     head.record_capacity = 0;
-    for (int unsigned i = 0; i < index && i < script.items.size(); i++)
-    head.add(script.items[i].req, script.items[i].blk);
     return tb_top.u_env.scratch.decode(head, bytes);
   endfunction
 
@@ -331,7 +290,7 @@ module slp_test_repair_walk;
     c.job.check_mode = JobCode;
     c.job.expect_code = res.err;
     c.job.play = 0;
-    c.prior = decode_before(copy, bytes, residual_index(copy, res.err_block));
+    c.prior = decode_before(copy, bytes, copy.residual_item(res.err_block));
     c.open_sub_blocks = open_sub_blocks(copy, bytes, res.err_block);
     return c;
   endfunction
@@ -342,7 +301,7 @@ module slp_test_repair_walk;
     slp_result head;
     if (fault != CutUnderrun) raw_encode(script, bytes);
     else tb_top.u_env.bytes_of(script, bytes);
-    head = decode_before(script, bytes, residual_index(script, 0) + 1);
+    head = decode_before(script, bytes, script.residual_item(0) + 1);
     check(head.err == ErrNone && head.blocks.size() == 1, $sformatf(
           "test construction: the first block decodes to %s", err_name(head.err)));
     first_end = head.stream_bytes;
@@ -371,13 +330,8 @@ module slp_test_repair_walk;
     slp_result res;
     slp_cmpl_t got;
     slp_cmpl_t exp;
-    slp_beat_t seen;
     string where;
     int unsigned most;
-    int unsigned written;
-    int unsigned wrong;
-    string wrong_text;
-    string range_text;
 
     job = c.job;
     res = job.model_result;
@@ -410,46 +364,7 @@ module slp_test_repair_walk;
     most = res.record_bytes;
     if (c.open_sub_blocks != 0) most += BeatBytes * (1 + SbBeats * c.open_sub_blocks);
     if (most > job.record_len) most = job.record_len;
-    written = got.record_bytes;
-    range_text = "";
-    if (most != res.record_bytes) range_text = $sformatf(" to %0d in whole beats", most);
-    if (written % BeatBytes != 0 || written < res.record_bytes || written > most)
-      fail($sformatf(
-           "%s: %0d record bytes in word 3, expected %0d%s",
-           where,
-           written,
-           res.record_bytes,
-           range_text
-           ));
-
-    wrong = 0;
-    wrong_text = "";
-    foreach (res.records[i]) begin
-      seen = tb_top.u_mem.read_beat(job.record_addr + BeatBytes * i);
-      if (seen === res.records[i]) continue;
-      if (wrong == 0)
-        fail($sformatf(
-             "%s: record beat %0d of a block answered RspOk at %h: %h, expected %h",
-             where,
-             i,
-             job.record_addr + BeatBytes * i,
-             seen,
-             res.records[i]
-             ));
-      wrong++;
-      if (wrong <= 6) wrong_text = {wrong_text, $sformatf(" %0d", i)};
-    end
-    if (wrong > 1)
-      fail($sformatf("%s: %0d of the %0d record beats of blocks answered RspOk are wrong (beats%s)",
-                     where, wrong, res.records.size(), wrong_text));
-    for (int unsigned i = written / BeatBytes; i <= job.record_len / BeatBytes; i++) begin
-      seen = tb_top.u_mem.read_beat(job.record_addr + BeatBytes * i);
-      if (seen !== {BeatBytes{8'hEE}}) begin
-        fail($sformatf("%s: record beat %0d written past the %0d bytes of word 3: %h", where, i,
-                       written, seen));
-        break;
-      end
-    end
+    tb_top.u_env.check_failed_records(where, job, res.records, most);
   endfunction
 
   task automatic finish();
@@ -473,7 +388,7 @@ module slp_test_repair_walk;
         res.err_pos,
         res.err_bit,
         res.err_block,
-        res.rsp[residual_index(c.script, 0)].status.name(),
+        res.rsp[c.script.residual_item(0)].status.name(),
         res.record_bytes
     );
   endfunction
@@ -634,7 +549,7 @@ module slp_test_repair_walk;
         res = c.job.model_result;
         if (pass_index == 0) note($sformatf("%s: %s", c.name, outcome(c)));
         if (pass_index == 0 && $test$plusargs("SHOW_SLICE")) show_slice(c);
-        if (res.err_block == 1 && res.rsp[residual_index(c.script, 0)].status == RspOk)
+        if (res.err_block == 1 && res.rsp[c.script.residual_item(0)].status == RspOk)
           seen_kind({err_name(res.err), " after a finished block"});
         else if (res.err_block == 0) seen_kind({err_name(res.err), " in the first block"});
         else seen_kind({err_name(res.err), " elsewhere"});

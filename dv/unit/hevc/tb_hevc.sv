@@ -798,19 +798,25 @@ module tb_hevc;
     end
   endtask
 
-  // run blocks through the decoder walk and check every record and response
-  task automatic run_dec(string name, ref tb_block_t blks[$], input bit sign_hiding,
-                         input bit measure = 0);
-    longint start;
-    int errors_before;
-    errors_before = errors;
-    start_job(sign_hiding);
+  // a decoder job of the given blocks, with nothing left of the job before
+  task automatic begin_dec_job(ref tb_block_t blks[$], input bit sign_hiding,
+                               input logic [LenW-1:0] capacity = '1);
+    start_job(sign_hiding, capacity);
     ref_bins.delete();
     exp_beats.delete();
     exp_hdr.delete();
     exp_done.delete();
     err_seen.delete();
     load_blocks(blks, sign_hiding);
+  endtask
+
+  // run blocks through the decoder walk and check every record and response
+  task automatic run_dec(string name, ref tb_block_t blks[$], input bit sign_hiding,
+                         input bit measure = 0);
+    longint start;
+    int errors_before;
+    errors_before = errors;
+    begin_dec_job(blks, sign_hiding);
     n_req = 0;
     n_drop = 0;
     n_bins = 0;
@@ -992,13 +998,7 @@ module tb_hevc;
     int errors_before;
     int run;
     errors_before = errors;
-    start_job(1);
-    ref_bins.delete();
-    exp_beats.delete();
-    exp_hdr.delete();
-    exp_done.delete();
-    err_seen.delete();
-    load_blocks(blks, 1);
+    begin_dec_job(blks, 1);
     exp_beats.delete();
     exp_hdr.delete();
     exp_done.delete();
@@ -1047,6 +1047,39 @@ module tb_hevc;
     $display("%s: %s", name, (errors == errors_before) ? "ok" : "failed");
   endtask
 
+  // the job's first error, which must be its only one and of the given code
+  task automatic wait_one_error(string name, int code, string what, output bit ok);
+    longint start;
+    start = cycle;
+    while (err_seen.size() == 0 && cycle - start < 20000) @(posedge clk);
+    ok = err_seen.size() == 1 && err_seen[0] == code;
+    if (!ok) fail($sformatf("%s: expected %s, saw %0d errors", name, what, err_seen.size()));
+  endtask
+
+  // After the error of block bad of count, every block before it is done. A host abort a
+  // few cycles later leaves the walk idle with the records of every done block complete.
+  task automatic abort_after_error(string name, int count, int bad);
+    longint start;
+    if (exp_done.size() != count - bad) begin
+      fail($sformatf("%s: %0d blocks done, expected %0d", name, count - exp_done.size(), bad));
+    end
+    repeat ($urandom_range(5)) @(posedge clk);
+    @(negedge clk);
+    abort = 1'b1;
+    after_abort = 1;
+    @(negedge clk);
+    abort = 1'b0;
+    resid_q.delete();
+    start = cycle;
+    while (!idle && cycle - start < 200) @(posedge clk);
+    if (!idle) fail($sformatf("%s: not idle after the abort", name));
+    if (beats_taken < beats_of_done) fail($sformatf("%s: records of done blocks missing", name));
+    after_abort = 0;
+    exp_beats.delete();
+    exp_hdr.delete();
+    exp_done.delete();
+  endtask
+
   // Abort or reset in the middle of a job, then a clean job. After an abort every done block's
   // records must arrive complete, followed at most by sub-block beats of the open block. With
   // after_done set, the abort comes in the cycle after that many done pulses, as an error of
@@ -1057,13 +1090,7 @@ module tb_hevc;
     int errors_before;
     int dones_left;
     errors_before = errors;
-    start_job(1);
-    ref_bins.delete();
-    exp_beats.delete();
-    exp_hdr.delete();
-    exp_done.delete();
-    err_seen.delete();
-    load_blocks(blks, 1);
+    begin_dec_job(blks, 1);
     if (after_done > 0) begin
       dones_left = exp_done.size() - after_done;
       start = cycle;
@@ -1104,47 +1131,21 @@ module tb_hevc;
     tb_beat_t beats[$];
     int sb_count;
     longint capacity;
-    longint start;
     int errors_before;
+    bit ok;
     errors_before = errors;
     capacity = 0;
     for (int i = 0; i <= bad; i++) begin
       decoder_beats(blks[i], beats, sb_count);
       capacity += 16 * beats.size();
     end
-    start_job(1, LenW'(capacity - 16));
-    ref_bins.delete();
-    exp_beats.delete();
-    exp_hdr.delete();
-    exp_done.delete();
-    err_seen.delete();
-    load_blocks(blks, 1);
-    start = cycle;
-    while (err_seen.size() == 0 && cycle - start < 20000) @(posedge clk);
-    if (err_seen.size() != 1 || err_seen[0] != ErrRecordOverflow) begin
-      fail($sformatf("%s: expected a record overflow, saw %0d errors", name, err_seen.size()));
-    end else if (closed_at.size() != 1 || err_cycle != closed_at[0] + 1) begin
+    begin_dec_job(blks, 1, LenW'(capacity - 16));
+    wait_one_error(name, ErrRecordOverflow, "a record overflow", ok);
+    if (ok && (closed_at.size() != 1 || err_cycle != closed_at[0] + 1)) begin
       fail($sformatf("%s: overflow %0d edges after the block's last result", name,
                      (closed_at.size() != 0) ? err_cycle - closed_at[$] : -1));
     end
-    if (exp_done.size() != blks.size() - bad) begin
-      fail($sformatf("%s: %0d blocks done, expected %0d", name, blks.size() - exp_done.size(), bad));
-    end
-    repeat ($urandom_range(5)) @(posedge clk);
-    @(negedge clk);
-    abort = 1'b1;
-    after_abort = 1;
-    @(negedge clk);
-    abort = 1'b0;
-    resid_q.delete();
-    start = cycle;
-    while (!idle && cycle - start < 200) @(posedge clk);
-    if (!idle) fail($sformatf("%s: not idle after the abort", name));
-    if (beats_taken < beats_of_done) fail($sformatf("%s: records of done blocks missing", name));
-    after_abort = 0;
-    exp_beats.delete();
-    exp_hdr.delete();
-    exp_done.delete();
+    abort_after_error(name, blks.size(), bad);
     $display("%s: %s", name, (errors == errors_before) ? "ok" : "failed");
   endtask
 
@@ -1152,44 +1153,17 @@ module tb_hevc;
   // with their records, and no bin after the bad sub-block may be requested before the error.
   task automatic run_dec_range(string name, ref tb_block_t blks[$], input int bad);
     tb_bin_t later[$];
-    longint start;
     int errors_before;
+    bit ok;
     errors_before = errors;
-    start_job(1);
-    ref_bins.delete();
-    exp_beats.delete();
-    exp_hdr.delete();
-    exp_done.delete();
-    err_seen.delete();
-    load_blocks(blks, 1);
+    begin_dec_job(blks, 1);
     for (int i = bad + 1; i < blks.size(); i++) code_block(blks[i], 1, later);
-    start = cycle;
-    while (err_seen.size() == 0 && cycle - start < 20000) @(posedge clk);
-    if (err_seen.size() != 1 || err_seen[0] != ErrLevelRange) begin
-      fail($sformatf("%s: expected a level range error, saw %0d errors", name, err_seen.size()));
-    end
+    wait_one_error(name, ErrLevelRange, "a level range error", ok);
     if (ref_bins.size() != later.size()) begin
       fail($sformatf("%s: %0d bins after the bad sub-block requested before the error", name,
                      later.size() - ref_bins.size()));
     end
-    if (exp_done.size() != blks.size() - bad) begin
-      fail($sformatf("%s: %0d blocks done, expected %0d", name, blks.size() - exp_done.size(), bad));
-    end
-    repeat ($urandom_range(5)) @(posedge clk);
-    @(negedge clk);
-    abort = 1'b1;
-    after_abort = 1;
-    @(negedge clk);
-    abort = 1'b0;
-    resid_q.delete();
-    start = cycle;
-    while (!idle && cycle - start < 200) @(posedge clk);
-    if (!idle) fail($sformatf("%s: not idle after the abort", name));
-    if (beats_taken < beats_of_done) fail($sformatf("%s: records of done blocks missing", name));
-    after_abort = 0;
-    exp_beats.delete();
-    exp_hdr.delete();
-    exp_done.delete();
+    abort_after_error(name, blks.size(), bad);
     $display("%s: %s", name, (errors == errors_before) ? "ok" : "failed");
   endtask
 

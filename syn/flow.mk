@@ -44,14 +44,20 @@ synth-unit:
 	  || { tail -30 $(BUILD)/synth/unit/$(UNIT)/synth.log; echo "FAIL synth $(UNIT)"; exit 1; }
 	@$(call SYNTH_SUMMARY,$(BUILD)/synth/unit/$(UNIT))
 
-# layout of each unit, timing at both corners, then equivalence of the routed netlist;
-# then each whole build laid out, timed and proved the same way. The builds come first,
-# so that under make -j they start before the units.
-PNR_TARGETS := $(addprefix pnr-build-,$(VARIANTS)) $(addprefix pnr-,$(PNR_UNITS))
+# Each whole build and each unit is laid out, timed at both corners and proved equal to
+# its RTL. make pnr runs PNR_JOBS of them side by side on PNR_JOB_CORES threads each,
+# the builds first because they take longest, and goes on past a failed one, so that
+# every layout ends with a verdict; it fails if any did.
+PNR_BUILDS := $(VARIANTS)
+PNR_JOBS ?= 3
+PNR_JOB_CORES ?= 3
 
-pnr: $(PNR_TARGETS)
-	@for unit in $(PNR_UNITS); do head -1 $(BUILD)/pnr/$$unit/summary.txt; done
-	@for variant in $(VARIANTS); do head -1 $(BUILD)/pnr/build_$$variant/summary.txt; done
+pnr:
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) PNR_CORES=$(PNR_JOB_CORES) \
+	  $(addprefix pnr-build-,$(PNR_BUILDS)) $(addprefix pnr-,$(PNR_UNITS)); status=$$?; \
+	for layout in $(addprefix build_,$(PNR_BUILDS)) $(PNR_UNITS); do \
+	  head -1 $(BUILD)/pnr/$$layout/summary.txt 2>/dev/null || echo "pnr $$layout: fail (no verdict)"; \
+	done; exit $$status
 
 # verdict of folder $(1) for target $(2): sign-off and proof must both have passed
 define pnr_verdict
@@ -99,10 +105,25 @@ BUILD_UNITS_enc := $(PNR_UNITS_common) $(PNR_UNITS_enc)
 BUILD_PARAMS_slp_job_dec := Encoder=0
 BUILD_PARAMS_slp_job_enc := Encoder=1
 
+# Units that enter a build as the netlist of their own synthesis, with the instance that
+# holds them. slp_job as the build's synthesis shapes it had no proof against its RTL
+# within an hour in either build. Its own netlist, with the stages of that synthesis as
+# hints, was proved in under a minute. Its ports are then synthesized against the port
+# delays of the constraints, and the whole-build layout times the paths between units.
+BUILD_PRESYNTH_dec := slp_job
+BUILD_PRESYNTH_enc := slp_job
+BUILD_INST_slp_job := u_core.u_job
+
 pnr-build-%:
 	rm -rf $(BUILD)/pnr/build_$*
 	@mkdir -p $(BUILD)/pnr/build_$*/synth
 	@date +%s > $(BUILD)/pnr/build_$*/start
+	@$(foreach unit,$(BUILD_PRESYNTH_$*),\
+	  SYNTH_PARAMS="$(BUILD_PARAMS_$(unit)_$*)" SYNTH_THREADS=$(PNR_CORES) $(SYNTH_CMD) $(unit) $(RTL_F_$*) \
+	    $(SYN_SDC) $(BUILD)/pnr/build_$*/presynth/$(unit) "$(SYN_KEEP_$(unit))" "" hints \
+	    > $(BUILD)/pnr/build_$*/synth/$(unit).log 2>&1 \
+	  || { tail -30 $(BUILD)/pnr/build_$*/synth/$(unit).log; echo "FAIL pnr-build $*: synthesis of $(unit)"; exit 1; };)
+	SYN_PRESYNTH="$(foreach unit,$(BUILD_PRESYNTH_$*),$(unit) $(BUILD_INST_$(unit)) $(abspath $(BUILD)/pnr/build_$*/presynth/$(unit)/$(unit).v))" \
 	SYN_UNITS_KEPT=1 SYNTH_THREADS=$(PNR_CORES) $(SYNTH_CMD) $(TOP_$*) $(RTL_F_$*) $(SYN_SDC) \
 	  $(BUILD)/pnr/build_$*/synth "$(SYN_KEEP_$*)" $(SYN_CHECKS) "" "$(BUILD_UNITS_$*)" \
 	  > $(BUILD)/pnr/build_$*/synth/synth.log 2>&1 \
@@ -122,11 +143,9 @@ pnr-build-%:
 # The routed netlist of a whole build is proved through its hierarchy. The module of each
 # unit in the synthesized netlist is proved against the unit's RTL, and the same module
 # of the routed netlist against the synthesized one. The first proof takes the stages of
-# a synthesis of the unit alone as hints, and without an answer within EQUIV_HINT_BUDGET
-# it runs again without them: the encoder's slp_job had no answer after 38 minutes
-# without hints and was proved in 139 s with them, and the decoder's had none after 24
-# minutes with hints and was proved in 5 without. The units are proved side by side, each
-# on PNR_CORES threads. The top and slp_core are proved against their RTL with the units
+# a synthesis of the unit alone as hints, and only if it fails within EQUIV_HINT_BUDGET
+# does it run again without them; rtl_hints.log keeps the first log then. The units are
+# proved side by side, each on PNR_CORES threads. The top and slp_core are proved against their RTL with the units
 # as boxes. The build passes only if every one of these proofs passes.
 EQUIV_HINT_BUDGET ?= 600
 BUILD_PROOFS = $(foreach unit,$(BUILD_UNITS_$(1)),$(unit)/rtl $(unit)/layout) glue
@@ -157,8 +176,9 @@ pnr-build-equiv-%:
 	  { SYNTH_PARAMS="$(BUILD_PARAMS_$(unit)_$*)" SYNTH_THREADS=$(PNR_CORES) $(SYNTH_CMD) $(unit) $(RTL_F_$*) \
 	    $(SYN_SDC) $(BUILD)/pnr/build_$*/hints/$(unit) "$(SYN_KEEP_$(unit))" "" hints \
 	    > $(BUILD)/pnr/build_$*/refs/$(unit).hints.log 2>&1; \
-	  $(call build_proof,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/rtl),$(call EQUIV_RUN,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/rtl),$(unit),$(abspath $(BUILD)/pnr/build_$*/refs/$(unit).ref.v),$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v),$(abspath $(BUILD)/pnr/build_$*/hints/$(unit)/stages),$(EQUIV_HINT_BUDGET)) \
-	    || $(call EQUIV_RUN,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/rtl),$(unit),$(abspath $(BUILD)/pnr/build_$*/refs/$(unit).ref.v),$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v),,$(EQUIV_BUDGET))); \
+	  $(call build_proof,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/rtl),{ $(call EQUIV_RUN,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/rtl),$(unit),$(abspath $(BUILD)/pnr/build_$*/refs/$(unit).ref.v),$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v),$(abspath $(BUILD)/pnr/build_$*/hints/$(unit)/stages),$(EQUIV_HINT_BUDGET)); } \
+	    || { cp $(BUILD)/pnr/build_$*/equiv/$(unit)/rtl/run.log $(BUILD)/pnr/build_$*/equiv/$(unit)/rtl_hints.log; \
+	    $(call EQUIV_RUN,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/rtl),$(unit),$(abspath $(BUILD)/pnr/build_$*/refs/$(unit).ref.v),$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v),,$(EQUIV_BUDGET)); }); \
 	  $(call build_proof,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/layout),$(call EQUIV_GATES_RUN,$(abspath $(BUILD)/pnr/build_$*/equiv/$(unit)/layout),$(unit),$(abspath $(BUILD)/pnr/build_$*/synth/$(TOP_$*).v),$(abspath $(BUILD)/pnr/build_$*/flow/results/asap7/$(TOP_$*)/base/6_final.v),$(EQUIV_BUDGET))); } &) \
 	  wait
 	@$(call build_proof,$(abspath $(BUILD)/pnr/build_$*/equiv/glue),$(call EQUIV_RUN,$(abspath $(BUILD)/pnr/build_$*/equiv/glue),$(TOP_$*),$(abspath $(BUILD)/pnr/build_$*/refs/glue.ref.v),$(abspath $(BUILD)/pnr/build_$*/refs/glue.v),,$(EQUIV_BUILD_BUDGET),$(EQUIV_GLUE_LINE)))

@@ -17,7 +17,14 @@ UNIT_PARAMS_slp_avc_enc_rdo := NbrFromUnit=1
 .PHONY: pnr-rdo gate-sim-rdo $(addprefix pnr-,$(PNR_PARAM_UNITS_rdo)) \
   $(addprefix pnr-equiv-,$(PNR_PARAM_UNITS_rdo))
 
-pnr: pnr-rdo
+PNR_UNITS += $(PNR_UNITS_rdo) $(PNR_PARAM_UNITS_rdo)
+PNR_BUILDS += rdo
+
+# The whole block is also laid out with its units kept as modules, as the CABAC builds
+# are, so that its top level and the paths between units are laid out, timed and proved.
+BUILD_UNITS_rdo := $(PNR_UNITS_rdo) slp_hevc_enc slp_avc_enc
+BUILD_PARAMS_slp_hevc_enc_rdo := $(UNIT_PARAMS_slp_hevc_enc_rdo)
+BUILD_PARAMS_slp_avc_enc_rdo := $(UNIT_PARAMS_slp_avc_enc_rdo)
 
 pnr-rdo: $(addprefix pnr-,$(PNR_UNITS_rdo) $(PNR_PARAM_UNITS_rdo))
 	@for unit in $(PNR_UNITS_rdo) $(PNR_PARAM_UNITS_rdo); do head -1 $(BUILD)/pnr/$$unit/summary.txt; done

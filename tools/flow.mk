@@ -22,8 +22,13 @@ PNR_CORES ?= $(JOBS)
 # as synthesis wrote them (keep_modules.tcl): buffers, clock trees, ties and new logic stay
 # on one side of a port, so that the routed module of each unit can be proved alone.
 # PNR_KEEP_MODULES=1 of its notes changed nothing in the stock flow.
+# pnr/module_pins.tcl notes the driver of every unit input after synthesis and, after each
+# step that repairs logic and before the netlist is written, puts back an input left off it.
+PNR_PIN_HOOK = $(CURDIR)/pnr/module_pins.tcl
 PNR_HIER_ARGS = OPENROAD_HIERARCHICAL=1 PRE_FLOORPLAN_TCL=$(CURDIR)/tools/keep_modules.tcl \
-  SKIP_REPAIR_TIE_FANOUT=1
+  SKIP_REPAIR_TIE_FANOUT=1 \
+  $(foreach step,POST_SYNTH POST_FLOORPLAN POST_GLOBAL_PLACE POST_RESIZE POST_CTS \
+    POST_GLOBAL_ROUTE POST_DETAIL_ROUTE PRE_FINAL_REPORT,$(step)_TCL=$(PNR_PIN_HOOK))
 
 # one OpenROAD script under the flow's variables
 PNR_SCRIPT = $(PNR_FLOW) run RUN_SCRIPT=$(1)

@@ -73,14 +73,46 @@ set param_args {}
 if {[info exists ::env(SYNTH_PARAMS)]} {
   foreach param $::env(SYNTH_PARAMS) { lappend param_args -parameter $param }
 }
+# A unit of a whole build may come as the netlist of its own synthesis (SYN_PRESYNTH,
+# words of module, instance and netlist). Its cells stay as they are, so that the
+# stages of that synthesis guide the proof of the unit in the build.
+set presynth_insts {}
+if {[info exists ::env(SYN_PRESYNTH)]} {
+  foreach {module inst netlist} $::env(SYN_PRESYNTH) {
+    set sources [lsearch -all -inline -not -glob $sources "*/$module.sv"]
+    lappend sources $netlist
+    lappend presynth_insts $inst
+  }
+}
 read_rtl -top $top {*}$param_args {*}$include_args $sources
 read_sdc $sdc
+foreach inst $presynth_insts {
+  set_dont_touch [get_cells $inst]
+}
 file mkdir $out_dir
 
 # Mode hints writes only the inner stages, which guide the proof of a unit of a whole
 # build against its RTL; the stages of the whole build are one flat module.
 if {$mode eq "hints"} {
   synthesize -effort 2 -stages $out_dir/stages
+  write_netlist $out_dir/$top.v
+  # the netlist stands in for the unit's text in a whole build, whose instance names
+  # the parameters of the text
+  if {[info exists ::env(SYNTH_PARAMS)] && $::env(SYNTH_PARAMS) ne ""} {
+    set fh [open $out_dir/$top.v]
+    set text [read $fh]
+    close $fh
+    set start [string first "module $top\(" $text]
+    set end [expr {[string first ");" $text $start] + 2}]
+    set declarations ""
+    foreach param $::env(SYNTH_PARAMS) {
+      lassign [split $param =] name value
+      append declarations "\n  parameter $name = $value;"
+    }
+    set fh [open $out_dir/$top.v w]
+    puts -nonewline $fh "[string range $text 0 [expr {$end - 1}]]$declarations[string range $text $end end]"
+    close $fh
+  }
   exit 0
 }
 

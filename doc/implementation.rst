@@ -140,11 +140,12 @@ The file also names these path groups of the decoder, reported with
 Layout
 ------
 
-``make pnr`` lays out each whole build and every unit alone. Each is
-synthesized, laid out by the stock OpenROAD-flow-scripts with
-``pnr/config.mk`` and ``syn/slp_cabac.sdc``, timed at both corners by
-``pnr/signoff.tcl`` and then proved equal to its RTL (``make pnr-build-dec``,
-``make pnr-build-enc``, ``make pnr-<unit>``). The proof runs even when the
+``make pnr`` lays out each whole build (the decoder, the encoder and
+``slp_rdo``) and every unit alone. Each is synthesized, laid out by the stock
+OpenROAD-flow-scripts with ``pnr/config.mk`` and ``syn/slp_cabac.sdc``, timed
+at both corners by ``pnr/signoff.tcl`` and then proved equal to its RTL
+(``make pnr-build-dec``, ``make pnr-build-enc``, ``make pnr-build-rdo``,
+``make pnr-<unit>``). The proof runs even when the
 timing failed, so that every layout ends with an answer to both, and ``make
 pnr-build-equiv-<variant>`` and ``make pnr-equiv-<unit>`` repeat the proof
 alone on the last layout. The whole builds time the paths between units after
@@ -161,10 +162,32 @@ logic stay on one side of each port. The routed netlist therefore holds one
 module per unit, which is proved alone, and a top that holds ``slp_core``'s
 glue, the reset synchronizers and the wiring.
 
-The layouts are independent of one another. ``make -j4 pnr PNR_CORES=2``
-runs four at a time with two threads each, and the builds, which take longest,
-start first. The first line of each ``summary.txt`` gives the verdict and the
-wall time of its target.
+Two kinds of unit pin need care in such a layout, and ``pnr/module_pins.tcl``
+handles both as a hook after synthesis, after each step that repairs logic
+and before the final netlist is written. A unit input that the unit never
+reads has no cell behind it. When a repair rebuilds the net of such a pin
+with new buffers, it moves the driver and the cells that read it to the new
+net and leaves the unread pin on the old one, without a driver. In one
+decoder layout the clock tree step left bit 196 of ``job_cfg`` (bit 2 of the
+slice length) without a driver at ``u_avc``, ``u_bits``, ``u_hevc`` and
+``u_port``, and the glue proof refused the netlist.
+The hook notes the driver of every unit input after synthesis and later puts
+an input that has none back on the net of its noted driver. A unit output
+that no other unit reads looks dead to the repair. In the first layout of
+the whole ``slp_rdo`` the floorplan took out the buffer before the
+unconnected ``done_cbf_o`` of ``u_hevc`` and rebuilt the inverter before
+``walk_cfg_o[295]`` of ``u_port`` so that it put out the complement, which
+the proof of that unit found (not equivalent). The hook marks the net of every
+such output and its driver as not to be touched, once, after synthesis, which
+keeps the repair off them. Putting a pin back changes no cell and no wire,
+because nothing lies behind the pin.
+
+The layouts are independent of one another. ``make pnr`` runs
+``PNR_JOBS`` of them at a time (3) with ``PNR_JOB_CORES`` threads each (3),
+starts the builds first because they take longest, and goes on past a failed
+layout, so that every layout ends with a verdict. It then prints the first
+line of each ``summary.txt``, which gives the verdict and the wall time of
+its target, and fails if any layout failed.
 
 .. list-table::
    :header-rows: 1
@@ -268,18 +291,22 @@ RTL of the unit, with the parameters that the build gives it, against the
 unit's module in the synthesized netlist, and that module against the same
 module of the routed netlist. The first step takes as hints the inner stages
 of a synthesis of the unit alone, because those of the whole build are one
-flat module, and runs again without them if it has no answer within
-``EQUIV_HINT_BUDGET`` (600 s). The routed ``slp_job`` of the encoder, proved
-in one step against its RTL, had no answer after ten minutes, and the first
-step without hints none after 38 minutes. With hints the two steps took 139 s
-and 15 s. The decoder's ``slp_job`` is the other way round: no answer after
-24 minutes with hints, proved in 5 minutes without. The top, with the
+flat module, and runs again without them only if it fails within
+``EQUIV_HINT_BUDGET`` (600 s). ``slp_job`` enters both CABAC builds as the
+netlist of that synthesis of the unit alone, which the build's synthesis
+keeps cell for cell (``BUILD_PRESYNTH_<variant>`` in ``syn/flow.mk``), so its
+hints fit its module exactly. The module that the build's own synthesis gave
+it was proved in 26 s with such hints in the encoder, but had no answer
+after 35 minutes without hints in the decoder. The netlist of ``slp_job`` is
+synthesized against the port delays of the constraints, and the whole-build
+layout times its paths to the other units like any other. The top, with the
 modules of the units taken out, is compared with the RTL of the top in which
 the units are black boxes, so that the glue is proved and the units are
-compared at their pins. The nine units
-are proved side by side. Each proof has its own budget (``EQUIV_BUDGET`` for a
-unit, ``EQUIV_BUILD_BUDGET`` for the glue, one hour each). The build passes
-only if all nineteen pass. A proof that is missing, refused or without an
+compared at their pins. The units (nine in a CABAC build, eight in
+``slp_rdo``) are proved side by side. Each proof has its own budget
+(``EQUIV_BUDGET`` for a unit, ``EQUIV_BUILD_BUDGET`` for the glue, one hour
+each). The build passes only if all of them pass (19 in a CABAC build, 17 in
+``slp_rdo``). A proof that is missing, refused or without an
 answer fails it, and ``summary.txt`` gives the exit status and the verdict
 line of each.
 
@@ -326,16 +353,14 @@ of the RTL runs are not made on a netlist.
 Results
 -------
 
-Every figure below was measured with the constraints and layout settings
-that commit d8648da introduced and that have not changed since. Synthesis,
-the gate-level runs, both whole builds and the five units whose RTL changed
-after 779cf20 (``slp_arith_dec``, ``slp_port_dec``, ``slp_avc_dec``,
-``slp_hevc_dec``, ``slp_port_enc``) ran on the RTL of 5f43375. Of the other
-units, whose RTL did not change, ``slp_job``, ``slp_err``, ``slp_bits_dec``
-and ``slp_hevc_enc`` ran on 779cf20, and ``slp_ctx``, ``slp_nbr``,
-``slp_bits_enc``, ``slp_arith_enc`` and ``slp_avc_enc`` on d8648da. The
-targets of ``make pnr`` ran with ``PNR_CORES=2`` or 3, up to five at a time
-beside test runs on an eight-core machine.
+Every figure below was measured with the constraints of commit d8648da,
+which have not changed since, and on the RTL of 5f43375, which later commits
+hold unchanged. ``make synth`` and ``make pnr`` ran once each, with their
+defaults, from a clean checkout of commit 11f200b on an eight-core machine,
+side by side for the first six minutes. ``make pnr`` laid out the three
+whole builds and all 22 units in that one run, in 2,125 s, and wrote about
+30 GB under ``$(BUILD)/pnr``. The gate-level runs ran on
+5f43375.
 
 Synthesis of the builds (``make synth``):
 
@@ -468,9 +493,9 @@ borders, most of it from the decoder's engine and walks.
 Layout
 ~~~~~~
 
-Both whole builds and every unit routed every signal net with no violation
+Both CABAC builds and every unit routed every signal net with no violation
 in the router's DRC report, and met setup and hold at both corners
-(``make pnr``).
+(``make pnr``). The whole ``slp_rdo`` is under slp_rdo below.
 
 .. list-table::
    :header-rows: 1
@@ -483,19 +508,19 @@ in the router's DRC report, and met setup and hold at both corners
      - Hold BC
      - Equivalence
    * - ``slp_cabac_dec``
-     - 200,503
-     - +193.5 ps
-     - +765.1 ps
-     - +45.3 ps
-     - +11.4 ps
-     - see below
+     - 202,518
+     - +474.6 ps
+     - +859.7 ps
+     - +47.3 ps
+     - +11.3 ps
+     - proved
    * - ``slp_cabac_enc``
-     - 149,642
-     - +348.1 ps
-     - +756.8 ps
-     - +46.5 ps
-     - +10.7 ps
-     - see below
+     - 147,129
+     - +364.3 ps
+     - +777.9 ps
+     - +48.9 ps
+     - +11.4 ps
+     - proved
    * - ``slp_job``
      - 60,146
      - +346.9 ps
@@ -597,7 +622,7 @@ in the router's DRC report, and met setup and hold at both corners
 
 Total setup and hold slack is 0 ps at both corners in every layout. The cells
 of a whole build are those of its synthesis with the units kept as modules.
-After layout the decoder holds 230,228 cells and the encoder 170,725, without
+After layout the decoder holds 230,714 cells and the encoder 167,390, without
 fill and tap cells. Every output holds its value 50 ps past the edge (the
 minimum output delay of -50 ps), so output hold paths are timed as well. The
 whole ``slp_hevc_enc`` is proved in one piece, because its record reader
@@ -608,8 +633,8 @@ Each routed build is proved through its hierarchy (``make
 pnr-build-equiv-<variant>``): for each of the nine units the RTL against the
 unit's module in the synthesized netlist and that module against the same
 module after layout, and the glue against the RTL of the top with the units
-as boxes. The units were proved side by side on a machine loaded with other
-layouts and test runs.
+as boxes. Every one of the 19 proofs of each build passed in the target, on
+a machine that ran three layouts at a time.
 
 .. list-table::
    :header-rows: 1
@@ -618,22 +643,23 @@ layouts and test runs.
      - Decoder
      - Encoder
    * - RTL against the synthesized module, nine units
-     - 8 in the target; ``slp_job`` had no answer within 600 s with hints
-       and 3,600 s without, and passed by hand with hints in about 510 s
-     - 8 in the target; ``slp_job`` as in the decoder, by hand in under 60 s
+     - 9 proved, with hints; ``slp_job`` in 44 s, the longest
+       (``slp_hevc_dec``) in 230 s
+     - 9 proved, with hints; ``slp_job`` in 33 s
    * - synthesized against the routed module, nine units
      - 9 proved
      - 9 proved
    * - glue: top and ``slp_core`` with the units as boxes
-     - refused: bit 196 of ``job_cfg`` (bit 2 of the slice length) reaches
-       the inputs of ``u_avc``, ``u_bits``, ``u_hevc`` and ``u_port``
-       undriven, because the layout removed its driver in the top; no unit
-       reads the bit
+     - proved
      - proved
 
-The hand runs used the target's own inputs and settings, with only the
-budget and the hints changed. The glue proofs run without the check of
-pulses on clock and reset pins, for the reason given under Layout.
+In the decoder's layout the hook of ``pnr/module_pins.tcl`` put four unit
+inputs back on their drivers after the clock tree step (bit 81 of
+``job_cfg`` at ``u_avc``, ``u_bits`` and ``u_hevc``, and bit 19 of
+``bin_res_i`` at ``u_port``), and in no other step or build. It kept 294
+unit outputs of the decoder, 323 of the encoder and 376 of ``slp_rdo`` that no
+other unit reads. The glue proofs run without the check of pulses on clock
+and reset pins, for the reason given under Layout.
 
 Three settings of the layout were needed before the routed modules could be
 proved, and each showed up as a refused or failed proof of the encoder. With
@@ -691,18 +717,13 @@ Not run or not passed
 * The glue proof of each whole build does not look for pulses on clock and
   reset pins that the RTL lacks, because no register of the ASAP7 library
   with a clear pin can meet that check (see Layout). The unit proofs make it.
-* ``make pnr-build-equiv-dec`` and ``make pnr-build-equiv-enc`` have not
-  passed in one run on 5f43375 (see Layout under Results). The RTL step of
-  ``slp_job`` had no answer within the target's budgets on a loaded machine
-  in both builds and passed by hand with the hints, and the glue of the
-  routed decoder is refused on an undriven unit input that no unit reads.
 * The ideal-clock slack of synthesis is negative in the decoder (-110.1 ps,
   total -4,320.2 ps) and the encoder (-19.1 ps, total -19.1 ps, ``make
   synth``). It is a forecast. The routed whole builds meet setup at WC by
-  193.5 ps and 348.1 ps.
+  474.6 ps and 364.3 ps.
 * The hold of paths between units laid out alone is timed only against the
-  port budgets of each layout. Between the CABAC units the whole-build
-  layouts time it; between the units of ``slp_rdo`` no run does.
+  port budgets of each layout. The whole-build layouts time it with the units
+  joined, for the CABAC builds and for ``slp_rdo``.
 * The netlists run only ``smoke`` and the two ``random`` mixes, and without
   the probes of the testbench (``SLP_GATES``).
 * DRC and LVS of the GDS by KLayout were not run. The DRC figure is that of the
@@ -713,9 +734,9 @@ slp_rdo
 
 ``slp_rdo`` is built with the same constraints (``syn/slp_cabac.sdc``) and
 layout settings (``pnr/config.mk``) as the CABAC builds, unchanged. Its
-targets are in ``syn/rdo.mk``: ``make synth-rdo``, ``make pnr-rdo`` and
-``make gate-sim-rdo``, which ``make synth``, ``make pnr`` and ``make
-gate-sim`` also run. Synthesis, the gate-level runs and the layout of
+targets are in ``syn/rdo.mk``: ``make synth-rdo``, ``make pnr-build-rdo``,
+``make pnr-rdo`` and ``make gate-sim-rdo``, which ``make synth``, ``make
+pnr`` and ``make gate-sim`` also run. Synthesis, the gate-level runs and the layout of
 ``slp_hevc_enc_rdo`` were measured on commit 779cf20. The six units of the
 block and ``slp_avc_enc_rdo`` were laid out on d8648da, whose RTL of these
 units is that of 779cf20, with the same constraints.
@@ -820,11 +841,48 @@ The second pass of ``make synth-rdo`` counts cells by instance.
      - 35,486
      - 25,272.9 um2
 
+Whole-block layout
+~~~~~~~~~~~~~~~~~~
+
+``make pnr-build-rdo`` lays out the whole block as the CABAC builds are laid
+out: synthesis keeps the six units of the block and both walks as modules
+with the ports of their text, the layout keeps their ports, and the routed
+netlist is proved unit by unit and glue (17 proofs, the walks against their
+RTL with the parameters that the block gives them). It routed every signal
+net with no violation in the router's DRC report, met setup and hold at both
+corners and passed all 17 proofs, the glue with the reset synchronizer, the
+request gating, the busy flag and the result counters among them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``slp_rdo``
+   * - cells (synthesis with the units kept)
+     - 174,691
+   * - cells after layout, without fill and tap cells
+     - 199,565
+   * - setup slack WC and BC
+     - +177.0 ps and +678.3 ps
+   * - hold slack WC and BC
+     - +43.1 ps and +8.8 ps
+   * - unrouted nets, router DRC violations
+     - none, none
+   * - proofs
+     - 17 of 17
+   * - wall time of the target
+     - 1,011 s
+
+Total setup and hold slack is 0 ps at both corners. The layout times the
+paths between units after routing with the clock tree in place, the path
+from ``req_i`` to ``prdata_o`` among them, and their hold with the units
+joined.
+
 Layout by unit
 ~~~~~~~~~~~~~~
 
-The block is past 40,000 cells, so it is laid out unit by unit. ``make
-pnr-rdo`` runs ``make pnr-<unit>`` for the six units of ``slp_rdo`` and for
+The block is also laid out unit by unit, as the requirements allow for a
+block past 40,000 cells. ``make pnr-rdo`` runs ``make pnr-<unit>`` for the six units of ``slp_rdo`` and for
 both walks with the parameters that the block gives them:
 ``slp_hevc_enc`` with ``DrainOnHalt`` and ``BlockGroups`` set
 (``pnr-slp_hevc_enc_rdo``) and ``slp_avc_enc`` with ``NbrFromUnit`` set
@@ -907,9 +965,10 @@ RTL.
 Total setup and hold slack is 0 ps at both corners in every layout. The
 worst setup path of ``slp_rdo_store`` at WC is the base read, which returns
 a beat in the cycle of its index (``base_rd_index_i`` to ``base_rd_o``).
-With ``PNR_CORES=2`` and three layouts at a time, ``slp_rdo_store`` took 25
-minutes from synthesis to the end of its proof, ``slp_rdo_cost`` 8 and
-``slp_hevc_enc_rdo`` 8, and every other unit less than seven minutes.
+In the run of ``make pnr``, ``slp_rdo_store`` took 490 s from synthesis to
+the end of its proof, and every other unit of the block less than 150 s.
+In the whole-block layout the RTL proof of ``u_store``'s module took 440 s
+with hints, the longest of the 17.
 
 On e636f37 the proof of ``slp_rdo_port`` ended after 23 minutes without an
 answer (exit 2). Its reference had bits that the RTL leaves unknown, where
@@ -950,15 +1009,6 @@ because a netlist does not have it.
 Not run or not passed in slp_rdo
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The block is not laid out whole. The paths between its units are timed
-  after routing only against the port delays of the constraints, 30 % of the
-  cycle on each side, and with ideal clocks in the synthesis of the whole
-  block. That includes the path from ``req_i`` to ``prdata_o``, which no
-  layout times in one piece.
-* The top level of ``slp_rdo`` (the reset synchronizer, the request gating,
-  the busy flag and the result counters, about 2,300 cells) is covered by no
-  layout and no proof, and no netlist of the whole block is proved equal to
-  its RTL.
 * The netlist runs only ``rdo_smoke`` and ``rdo_random``, on the netlist of
   synthesis, not on routed netlists.
 * DRC and LVS of the GDS by KLayout were not run. The DRC figure is that of

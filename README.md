@@ -85,9 +85,9 @@ bit stream unit and the two walks differ between them.
   completion counts that saturate at 65,535, and a check of the
   rbsp_stop_one_bit at the end of every slice.
 - Both builds laid out whole in ASAP7 at 333 MHz with their units kept as
-  modules, every unit laid out and proved equal to its RTL, the encoder's
-  routed whole build proved unit by unit with its glue, and both netlists
-  simulated from unknown register values.
+  modules, every unit laid out and proved equal to its RTL, both routed whole
+  builds proved unit by unit with their glue, and both netlists simulated
+  from unknown register values.
 
 The specification is in `doc/`: `interface.rst` (ports, registers, memory
 structures, syntax port, jobs, errors), `microarchitecture.rst` (unit
@@ -176,10 +176,11 @@ is in `tools/README.rst`.
 
 The test and coverage rows were measured by a run of `.ci/run` on commit
 bea92e1, and the mutant row by `make mutants` on 075f1d6, which holds the same
-RTL and tests. The corruption campaign, synthesis, layout, proof and
+RTL and tests. The corruption campaign and the
 gate-level rows were measured on the RTL of 5f43375, which bea92e1 holds
-unchanged, with the constraints of d8648da; the units whose RTL did not
-change after 779cf20 or d8648da were laid out on those commits
+unchanged, with the constraints of d8648da. The synthesis, layout and proof
+rows were measured by one run of `make synth` and one of `make pnr` from a
+clean checkout of 11f200b, which holds the same RTL and constraints
 (`doc/implementation.rst`).
 
 | Figure | Target | Measured | Target name |
@@ -196,11 +197,11 @@ change after 779cf20 or d8648da were laid out on those commits
 | read and write bursts in flight at most | exactly 8 | 8 and 8 in both builds | `make top` (tests `bursts_rd`, `bursts_wr`) |
 | stall causes and issue cycles against the measured job cycles | equal | equal in `perf_dec` (116,330 cycles) and `perf_enc` (81,642) | `make top` (tests `perf_dec`, `perf_enc`) |
 | syntax port hold of one snapshot, buffer free, sent right behind a residual request, from the later of the cycle after its acceptance and the response before it | none set | 35 (decoder), 39 (encoder) | `make top` (test `saved_wpp_dep`) |
-| worst setup slack at WC of the routed whole build, decoder and encoder | 0 ps or more at 3,000 ps | +193.5 ps and +348.1 ps | `make pnr` (`pnr-build-dec`, `pnr-build-enc`) |
-| worst hold slack at BC of the routed whole build, decoder and encoder, every output held 50 ps past the edge | 0 ps or more | +11.4 ps and +10.7 ps | `make pnr` |
+| worst setup slack at WC of the routed whole build, decoder and encoder | 0 ps or more at 3,000 ps | +474.6 ps and +364.3 ps | `make pnr` (`pnr-build-dec`, `pnr-build-enc`) |
+| worst hold slack at BC of the routed whole build, decoder and encoder, every output held 50 ps past the edge | 0 ps or more | +11.3 ps and +11.4 ps | `make pnr` |
 | unrouted nets and router DRC violations, both builds and all 14 units | none | none | `make pnr` |
 | units whose routed netlist is proved equal to the RTL | all 14 | all 14 | `make pnr` |
-| routed whole builds proved equal to the RTL, unit by unit with the glue | both | decoder: 18 passed (one by hand), the glue refused on one undriven unit input (see known issues); encoder: all 19 passed, one of them only by hand with the target's inputs | `make pnr` (`pnr-build-equiv-enc`, `pnr-build-equiv-dec`) |
+| routed whole builds proved equal to the RTL, unit by unit with the glue | both | both, 19 of 19 proofs each | `make pnr` (`pnr-build-equiv-dec`, `pnr-build-equiv-enc`) |
 | netlist runs from unknown register values (smoke, 30 H.264 and 30 H.265 jobs) | pass | pass on both builds | `make gate-sim` |
 | worst setup slack with ideal clocks at the slow corner, decoder and encoder (forecast) | none; the routed build is the measure | -110.1 ps and -19.1 ps | `make synth` |
 | mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 0 proved, 1 waived (M16) | `make mutants` |
@@ -216,9 +217,10 @@ slices ended with `ErrTermValue` (872), `ErrSliceUnderrun` (95) and
 The test, coverage and proof rows were measured by the same run of
 `.ci/run` on bea92e1, and the mutant row by `make mutants` on 075f1d6, which
 holds the same RTL and tests and the renewed record of the M60 proof.
-Synthesis, the gate-level runs and the layout of the H.265
-walk were measured on 779cf20, and the layouts of the six units and the
-H.264 walk on d8648da, whose RTL of these units is that of 779cf20.
+The gate-level runs were measured on 779cf20, whose RTL of the block later
+commits hold unchanged. Synthesis and every layout and proof were measured
+by the same runs of `make synth` and `make pnr` on 11f200b as the CABAC
+engine's.
 
 | Figure | Target | Measured | Target name |
 | --- | --- | --- | --- |
@@ -230,13 +232,17 @@ H.264 walk on d8648da, whose RTL of these units is that of 779cf20.
 | formal properties: overlay roles, writes only to the group's overlay, merges, reads, one end result per begin in order | proved | all pass, bounded at 22, 18 and 12 steps | `make formal` (`rdo/*`) |
 | mutants killed or proved equivalent | 30, at most 2 waived | 29 killed, 1 proved (M60), 0 waived | `make mutants` |
 | worst setup slack with ideal clocks at the slow corner | 0 ps or more at 3,000 ps | +44.0 ps (172,540 cells) | `make synth` (`synth-rdo`) |
+| whole-block layout, units kept as modules: unrouted nets, router DRC violations | none | none | `make pnr` (`pnr-build-rdo`) |
+| worst setup slack at WC and hold slack at BC of the routed whole block | 0 ps or more | +177.0 ps and +8.8 ps | `make pnr` (`pnr-build-rdo`) |
+| routed whole block proved equal to the RTL, unit by unit with the glue | pass | 17 of 17 proofs | `make pnr` (`pnr-build-equiv-rdo`) |
 | unit layouts (6 units and both walks in the block's settings): unrouted nets, router DRC violations | none | none | `make pnr` (`pnr-rdo`) |
 | worst setup slack at WC and hold slack at BC over the unit layouts | 0 ps or more | +416.3 ps (`slp_rdo_store`) and +9.5 ps (`slp_rdo_pick`) | `make pnr` (`pnr-rdo`) |
 | unit layouts proved equal to the RTL | all 8 | all 8 | `make pnr` (`pnr-rdo`) |
 | netlist runs from unknown register values (`rdo_smoke`, `rdo_random`), control outputs known after reset | pass | pass | `make gate-sim` (`gate-sim-rdo`) |
 
-The block is past 40,000 cells, so it is laid out unit by unit from the
-CABAC block's config and constraints. Synthesis, layout, proof and
+The block is laid out whole with its units kept as modules, as the CABAC
+builds are, and also unit by unit, from the CABAC block's config and
+constraints. Synthesis, layout, proof and
 gate-level figures of both blocks are in `doc/implementation.rst`.
 
 ## Known issues
@@ -247,23 +253,19 @@ its interface specification allows.
 
 ### CABAC engine
 
-- `make pnr-build-equiv-dec` and `make pnr-build-equiv-enc` have not
-  passed on 5f43375, so `make pnr` fails on them. Each routed build is
-  proved unit by unit (each unit's module against its RTL, then against the
-  routed module) and its glue with the units as black boxes: 19 proofs. In
-  both builds the RTL proof of `slp_job` had no answer within the target's
-  budgets (600 s with the synthesis hints, then 3,600 s without) on a loaded
-  machine, and passed by hand with the target's inputs and hints in about
-  510 s (decoder) and under 60 s (encoder). The encoder's other 18 proofs,
-  its glue included, passed in the target. In the decoder the other 17 unit
-  proofs passed and the glue proof is refused: bit 196 of `job_cfg` (bit 2
-  of the slice length) reaches the input ports of `u_avc`, `u_bits`,
-  `u_hevc` and `u_port` undriven in the routed netlist, because the layout
-  removed its driver in the top. None of these units reads the bit (their
-  routed modules have no load on it), so the routed logic is unaffected,
-  but the glue is unproved. The layouts of 779cf20 showed the same fault in
-  the encoder, on bit 79.
-- The glue proofs of both whole builds run with the checker's rule on clock
+- The whole-build layouts rely on `pnr/module_pins.tcl` to keep unit pins
+  as synthesis wired them. Without it the router's repair left unit inputs
+  that their unit never reads without a driver, and took out or inverted
+  the driver of unit outputs that no other unit reads, so that the proofs
+  refused or failed the routed netlist (`tools/README.rst`). The hook puts
+  such inputs back on their noted driver and keeps such outputs untouched,
+  and the proofs check the result.
+- `slp_job` enters each CABAC build as the netlist of its own synthesis,
+  synthesized against the port delays of the constraints rather than with
+  the other units around it, because the module that the build's synthesis
+  gives it had no proof against its RTL after 35 minutes in the decoder. The
+  whole-build layouts time its paths to the other units.
+- The glue proofs of all three whole builds run with the checker's rule on clock
   and reset pins turned off. The only ASAP7 register with a clear pin stores
   the complement of its data, so the last stage of a reset synchronizer can
   never have the partner of one polarity that the rule asks for; this, and
@@ -336,18 +338,10 @@ its interface specification allows.
 
 ### slp_rdo
 
-- The block is laid out only unit by unit. Its top level (reset
-  synchronizer, request gating, busy flag, about 2,300 cells) is in no
-  layout and no proof, no netlist of the whole block is proved equal to its
-  RTL, and paths between units are timed after routing only against the
-  constraints' port delays and with ideal clocks in the block's synthesis.
-  Their hold is therefore timed only against the port budgets of each
-  unit's own layout, never with the units joined and their clock trees in
-  place.
 - A path runs combinationally from `req_i` to `prdata_o` (an item taken
   changes `STATUS.BUSY` in the same cycle). It meets timing in the block's
-  synthesis (+313.4 ps with ideal clocks), but no layout times it in one
-  piece.
+  synthesis (+313.4 ps with ideal clocks), and the whole-block layout times
+  it in one piece with every other path (worst setup slack +177.0 ps).
 - The formal proofs are bounded (22 steps for the overlay roles, 18 for the
   reads, 12 for the port's framing, which covers streams of about ten
   items), and the reads proof uses two contexts.

@@ -736,10 +736,10 @@ slp_rdo
 layout settings (``pnr/config.mk``) as the CABAC builds, unchanged. Its
 targets are in ``syn/rdo.mk``: ``make synth-rdo``, ``make pnr-build-rdo``,
 ``make pnr-rdo`` and ``make gate-sim-rdo``, which ``make synth``, ``make
-pnr`` and ``make gate-sim`` also run. Synthesis, the gate-level runs and the layout of
-``slp_hevc_enc_rdo`` were measured on commit 779cf20. The six units of the
-block and ``slp_avc_enc_rdo`` were laid out on d8648da, whose RTL of these
-units is that of 779cf20, with the same constraints.
+pnr`` and ``make gate-sim`` also run. Synthesis and every layout and proof
+were measured by the runs of ``make synth`` and ``make pnr`` on 11f200b given
+under Results, and the gate-level runs on 779cf20, whose RTL of the block
+later commits hold unchanged.
 
 Synthesis of the block
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -882,7 +882,8 @@ Layout by unit
 ~~~~~~~~~~~~~~
 
 The block is also laid out unit by unit, as the requirements allow for a
-block past 40,000 cells. ``make pnr-rdo`` runs ``make pnr-<unit>`` for the six units of ``slp_rdo`` and for
+block past 40,000 cells. ``make pnr-rdo`` runs ``make pnr-<unit>`` for the
+six units of ``slp_rdo`` and for
 both walks with the parameters that the block gives them:
 ``slp_hevc_enc`` with ``DrainOnHalt`` and ``BlockGroups`` set
 (``pnr-slp_hevc_enc_rdo``) and ``slp_avc_enc`` with ``NbrFromUnit`` set
